@@ -27,12 +27,17 @@ candidates() {
     grep -v -E '<= *\{|integer'
 }
 control='if \(|case|state|valid|ready|accept|hold|_ok|grant|busy|done'
+control_lines() { candidates "$@" | grep -E "$control" || true; }
+data_lines() { candidates "$@" | grep -v -E "$control" || true; }
 
+# A unit with too few control lines takes the rest from its data lines
 rand_src() { yes "$1"; }
 half=$((count / 2))
+available=$(control_lines "$@" | wc -l)
+[ "$half" -gt "$available" ] && half=$available
 {
-  candidates "$@" | grep -E "$control" | shuf -n "$half" --random-source=<(rand_src "$seed")
-  candidates "$@" | grep -v -E "$control" | shuf -n $((count - half)) --random-source=<(rand_src "$seed")
+  control_lines "$@" | shuf -n "$half" --random-source=<(rand_src "$seed")
+  data_lines "$@" | shuf -n $((count - half)) --random-source=<(rand_src "$seed")
 } | while IFS= read -r hit; do
   file=${hit%%:*}
   rest=${hit#*:}
@@ -44,7 +49,9 @@ half=$((count / 2))
     if [[ "$text" == *"$from"* ]]; then
       new=${text/"$from"/"$to"}
       [ "$new" = "$text" ] && continue
-      next=$(($(grep -v '^#' "$table" | tail -n +2 | wc -l) + 1))
+      # Rows that left the table keep their ids, so number past the highest
+      last=$(awk -F'\t' '/^M[0-9]+\t/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
+      next=$((last + 1))
       printf 'M%02d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" \
         "$(echo "$text" | sed 's/^ *//')" "$(echo "$new" | sed 's/^ *//')" "$test" >>"$table"
       break

@@ -4,6 +4,7 @@
 # ============================================================================
 # These are deliberate test bugs. Each runs in its own copy of rtl/ and dv/,
 # built and run with the flags of the unit tests.
+# Usage: run.sh [ID...]. Given ids, only those rows run.
 set -uo pipefail
 table=dv/mutants/mutants.tsv
 export BUILD=${BUILD:-build}
@@ -52,6 +53,11 @@ run_one() {
 export -f run_one
 rows=$build/rows.tsv
 grep -v '^#' "$table" | tail -n +2 >"$rows"
+if [ $# -gt 0 ]; then
+  grep -P "^($(IFS='|'; echo "$*"))\t" "$rows" >"$rows.pick"
+  mv "$rows.pick" "$rows"
+  [ "$(wc -l <"$rows")" -eq $# ] || { echo "run.sh: not every id is in $table"; exit 1; }
+fi
 export build rows
 
 seq 1 "$(wc -l <"$rows")" |
