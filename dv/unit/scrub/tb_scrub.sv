@@ -72,6 +72,7 @@ module tb_scrub;
 
   int errors = 0;
   int cycles = 0;
+  int watchdog_cycles = 2000000;
 
   task automatic fail(input string message);
     errors++;
@@ -84,7 +85,7 @@ module tb_scrub;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
-    if (cycles > 2000000) begin
+    if (cycles > watchdog_cycles) begin
       $display("TEST tb_scrub FAIL: watchdog expired");
       $fatal(1);
     end
@@ -288,6 +289,23 @@ module tb_scrub;
     reg_write(`SCD_REG_SCRUB_CTRL, 32'd1);
     while (granted.size() == 0) @(posedge clk);
     if (granted[0][31:0] !== data) fail($sformatf("first line 0x%0h after enable, SCRUB_LINE 0x%0h", granted[0], data));
+
+    // a request that waited past the range of the 24-bit interval while
+    // traffic was closed is raised as soon as traffic opens
+    reg_write(`SCD_REG_SCRUB_INTERVAL, 32'd4096);
+    traffic_ok = 1'b0;
+    reg_write(`SCD_REG_SCRUB_CTRL, 32'd0);
+    reg_write(`SCD_REG_SCRUB_CTRL, 32'd1);
+    granted.delete();
+    watchdog_cycles += 1 << 24;
+    #(((1 << 24) + 100) * 10);
+    if (granted.size() != 0) fail("request while traffic is closed");
+    @(negedge clk);
+    traffic_ok = 1'b1;
+    repeat (3) @(posedge clk);
+    #1;
+    if (!scrub_valid[WITH_ECC] && granted.size() == 0)
+      fail("no request within 3 clocks of traffic opening after a long wait");
 
     // reset stops the walk
     @(negedge clk);
