@@ -128,10 +128,14 @@ module scd_bank_place #(
   // ==========================================================================
   // Maintenance legality per source
   // ==========================================================================
+  // A request is checked against every rank at once and its rank only picks
+  // the result. The rank bit arrives late from the sources and would
+  // otherwise steer the bank and rank mask selection.
   reg     [      NMNT-1:0] mnt_legal;
   reg     [   NMNT*NP-1:0] mnt_first;
   reg     [      NMNT-1:0] mnt_bus;
   reg     [    BANK_W-1:0] src_bank     [0:NMNT-1];
+  reg     [    BANK_W-1:0] src_local;
   reg     [`SCD_CMD_W-1:0] src_cmd;
   reg                      src_rank;
   reg     [        NP-1:0] src_mask;
@@ -139,6 +143,8 @@ module scd_bank_place #(
   reg                      src_cke;
   reg                      src_mode;
   reg                      src_pda;
+  reg     [     RANKS-1:0] rank_legal;
+  reg     [  RANKS*NP-1:0] rank_first;
   reg                      is_act;
   reg                      is_rd;
   reg                      is_wr;
@@ -154,7 +160,9 @@ module scd_bank_place #(
   reg                      bank_hit;
   reg     [    BANK_W-1:0] bank_id;
   integer                  s;
+  integer                  k;
   integer                  b;
+  integer                  rk;
 
   // The masks are selected with one-hot AND-OR terms rather than a case
   // statement and an indexed part-select, to keep the selection shallow.
@@ -168,6 +176,8 @@ module scd_bank_place #(
       src_pda = mnt_tag[s*`SCD_TAG_W+`SCD_TAG_PDA];
       src_bank[s] =
           bank_index(src_rank, mnt_bg[s*`SCD_BG_W+:`SCD_BG_W], mnt_ba[s*`SCD_BA_W+:`SCD_BA_W]);
+      src_local =
+          bank_index(1'b0, mnt_bg[s*`SCD_BG_W+:`SCD_BG_W], mnt_ba[s*`SCD_BA_W+:`SCD_BA_W]);
 
       // command class
       is_act = (src_cmd == `SCD_CMD_ACT);
@@ -180,47 +190,53 @@ module scd_bank_place #(
       is_mrs = (src_cmd == `SCD_CMD_MRS);
       is_pde = (src_cmd == `SCD_CMD_PDE);
       is_exit = (src_cmd == `SCD_CMD_PDX) | (src_cmd == `SCD_CMD_SRX);
-
-      // bank masks
-      bank_sel = {NP{1'b0}};
-      bank_is_open = 1'b0;
-      for (b = 0; b < BANKS; b = b + 1) begin
-        bank_id = b[BANK_W-1:0];
-        bank_hit = (src_bank[s] == bank_id);
-        bank_sel = bank_sel | ({NP{bank_hit}} & (({NP{is_act}} & act_mask[b*NP+:NP])
-            | ({NP{is_rd}} & rd_mask[b*NP+:NP]) | ({NP{is_wr}} & wr_mask[b*NP+:NP])
-            | ({NP{is_pre}} & pre_mask[b*NP+:NP])));
-        bank_is_open = bank_is_open | (bank_hit & bank_open[b]);
-      end
-
-      // rank masks
-      src_mask = bank_sel | ({NP{is_prea}} & prea_mask[src_rank*NP+:NP])
-          | ({NP{is_ref}} & ref_mask[src_rank*NP+:NP]) | ({NP{is_sre}} & sre_mask[src_rank*NP+:NP])
-          | ({NP{is_mrs}} & mrs_mask[src_rank*NP+:NP]
-             & (src_pda ? bus_wr_mask[src_rank*NP+:NP] : {NP{1'b1}}))
-          | ({NP{is_pde}} & pde_mask[src_rank*NP+:NP])
-          | ({NP{is_exit}} & cke_mask[src_rank*NP+:NP]);
-
-      // Bank state. MPR reads go to a precharged rank.
-      src_state = ~(is_act & bank_is_open) & ~(is_rd & ~bank_is_open & ~rank_mpr[src_rank])
-          & ~(is_wr & ~bank_is_open) & ~((is_ref | is_sre | is_mrs) & rank_open[src_rank]);
       mnt_bus[s] = is_rd | is_wr | (is_mrs & src_pda);
 
-      // Only the exit reaches a rank with CKE low.
-      if (rank_cke[src_rank]) begin
-        src_cke = (src_cmd != `SCD_CMD_PDX) & (src_cmd != `SCD_CMD_SRX);
-      end else begin
-        src_cke = ((src_cmd == `SCD_CMD_PDX) & ~rank_sr[src_rank])
-            | ((src_cmd == `SCD_CMD_SRX) & rank_sr[src_rank]);
+      rank_legal = {RANKS{1'b0}};
+      rank_first = {RANKS * NP{1'b0}};
+      for (rk = 0; rk < RANKS; rk = rk + 1) begin
+        // bank masks
+        bank_sel = {NP{1'b0}};
+        bank_is_open = 1'b0;
+        for (k = 0; k < RANK_BANKS; k = k + 1) begin
+          b = rk * RANK_BANKS + k;
+          bank_id = k[BANK_W-1:0];
+          bank_hit = (src_local == bank_id);
+          bank_sel = bank_sel | ({NP{bank_hit}} & (({NP{is_act}} & act_mask[b*NP+:NP])
+              | ({NP{is_rd}} & rd_mask[b*NP+:NP]) | ({NP{is_wr}} & wr_mask[b*NP+:NP])
+              | ({NP{is_pre}} & pre_mask[b*NP+:NP])));
+          bank_is_open = bank_is_open | (bank_hit & bank_open[b]);
+        end
+
+        // rank masks
+        src_mask = bank_sel | ({NP{is_prea}} & prea_mask[rk*NP+:NP])
+            | ({NP{is_ref}} & ref_mask[rk*NP+:NP]) | ({NP{is_sre}} & sre_mask[rk*NP+:NP])
+            | ({NP{is_mrs}} & mrs_mask[rk*NP+:NP]
+               & (src_pda ? bus_wr_mask[rk*NP+:NP] : {NP{1'b1}}))
+            | ({NP{is_pde}} & pde_mask[rk*NP+:NP])
+            | ({NP{is_exit}} & cke_mask[rk*NP+:NP]);
+
+        // Bank state. MPR reads go to a precharged rank.
+        src_state = ~(is_act & bank_is_open) & ~(is_rd & ~bank_is_open & ~rank_mpr[rk])
+            & ~(is_wr & ~bank_is_open) & ~((is_ref | is_sre | is_mrs) & rank_open[rk]);
+
+        // Only the exit reaches a rank with CKE low.
+        if (rank_cke[rk]) begin
+          src_cke = (src_cmd != `SCD_CMD_PDX) & (src_cmd != `SCD_CMD_SRX);
+        end else begin
+          src_cke = ((src_cmd == `SCD_CMD_PDX) & ~rank_sr[rk])
+              | ((src_cmd == `SCD_CMD_SRX) & rank_sr[rk]);
+        end
+
+        // Error recovery restores mode registers, so it passes the owner check.
+        src_mode = rank_normal[rk] | (rank_owner[rk*3+:3] == s[2:0]) | (s == `SCD_MNT_ERR);
+
+        rank_legal[rk] = src_state & src_cke & src_mode & (|(src_mask & allowed));
+        rank_first[rk*NP+:NP] = first_phase(src_mask & allowed);
       end
 
-      // Error recovery restores mode registers, so it passes the owner check.
-      src_mode = rank_normal[src_rank] | (rank_owner[src_rank*3+:3] == s[2:0])
-          | (s == `SCD_MNT_ERR);
-
-      mnt_legal[s] = mnt_valid[s] & ~dfi_hold & src_state & src_cke & src_mode
-          & (|(src_mask & allowed));
-      mnt_first[s*NP+:NP] = first_phase(src_mask & allowed);
+      mnt_legal[s] = mnt_valid[s] & ~dfi_hold & rank_legal[src_rank];
+      mnt_first[s*NP+:NP] = rank_first[src_rank*NP+:NP];
     end
   end
 

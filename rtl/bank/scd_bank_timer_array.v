@@ -2,34 +2,37 @@
 // scd_bank_timer_array.v : array of phase-mask down-counters
 // ============================================================================
 `include "scd_defs.vh"
+`include "scd_bank_defs.vh"
 
 module scd_bank_timer_array #(
     parameter COUNT  = 1,
     // 5-bit width of each timer, timer 0 lowest
-    parameter WIDTHS = {COUNT{5'd8}}
+    parameter WIDTHS = {COUNT{5'd8}},
+    // load source of each timer for its scheduler and maintenance updates
+    parameter A_SRC  = {COUNT{`SCD_BSRC_IDLE}},
+    parameter B_SRC  = {COUNT{`SCD_BSRC_IDLE}}
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire [            COUNT-1:0] a_upd,
-    /* verilator lint_off UNUSEDSIGNAL */  // a narrow timer ignores the upper load bits
-    input  wire [         COUNT*16-1:0] a_rem,
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // each array reads only its own sources
+    input  wire [            `SCD_BSRC_N*16-1:0] src_rem,
+    input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [COUNT*`SCD_PHASES-1:0] a_mask,
-    input  wire [            COUNT-1:0] b_upd,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [         COUNT*16-1:0] b_rem,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [COUNT*`SCD_PHASES-1:0] b_mask,
-    output wire [COUNT*`SCD_PHASES-1:0] mask,
-    output wire [COUNT*`SCD_PHASES-1:0] hint
+    input  wire [                     COUNT-1:0] a_upd,
+    input  wire [                     COUNT-1:0] b_upd,
+    output wire [         COUNT*`SCD_PHASES-1:0] mask,
+    output wire [         COUNT*`SCD_PHASES-1:0] hint
 );
 
   localparam NP = `SCD_PHASES;
+  localparam SRC_W = `SCD_BSRC_W;
 
   genvar k;
   generate
     for (k = 0; k < COUNT; k = k + 1) begin : g_timer
       localparam WIDTH = WIDTHS[k*5+:5];
+      localparam [SRC_W-1:0] A = A_SRC[k*SRC_W+:SRC_W];
+      localparam [SRC_W-1:0] B = B_SRC[k*SRC_W+:SRC_W];
 
       scd_bank_timer #(
           .WIDTH(WIDTH)
@@ -37,11 +40,11 @@ module scd_bank_timer_array #(
           .clk   (clk),
           .rst_n (rst_n),
           .a_upd (a_upd[k]),
-          .a_rem (a_rem[k*16+:WIDTH]),
-          .a_mask(a_mask[k*NP+:NP]),
+          .a_rem (src_rem[A*16+:WIDTH]),
+          .a_mask(src_mask[A*NP+:NP]),
           .b_upd (b_upd[k]),
-          .b_rem (b_rem[k*16+:WIDTH]),
-          .b_mask(b_mask[k*NP+:NP]),
+          .b_rem (src_rem[B*16+:WIDTH]),
+          .b_mask(src_mask[B*NP+:NP]),
           .mask  (mask[k*NP+:NP]),
           .hint  (hint[k*NP+:NP])
       );

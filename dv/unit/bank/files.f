@@ -1,8 +1,12 @@
 -Irtl/common
 rtl/bank/scd_bank.v
+rtl/bank/scd_bank_bank_timers.v
 rtl/bank/scd_bank_cfg.v
 rtl/bank/scd_bank_delay.v
+rtl/bank/scd_bank_group_timers.v
+rtl/bank/scd_bank_lanes.v
 rtl/bank/scd_bank_place.v
+rtl/bank/scd_bank_rank_timers.v
 rtl/bank/scd_bank_slot.v
 rtl/bank/scd_bank_state.v
 rtl/bank/scd_bank_timer.v
