@@ -60,6 +60,8 @@ module scd_err #(
     output wire                                 rb_rd_all,
     output wire [`SCD_TIME_W-1:0]               rb_rd_since,
     output wire                                 rb_rd_count,
+    output wire                                 rb_fail_valid,
+    output wire [`SCD_TAG_W-1:0]                rb_fail_tag,
     output wire                                 rb_wr_en,
     output wire [`SCD_TIME_W-1:0]               rb_wr_since,
 
@@ -316,7 +318,6 @@ module scd_err #(
   // Alert recovery
   // ==========================================================================
   wire                  seq_rb_req;
-  wire                  seq_rd_en;
   wire [    TIME_W-1:0] seq_rd_since;
   wire [    TIME_W-1:0] seq_wr_since;
   wire [     RANKS-1:0] seq_train_restart;
@@ -383,7 +384,6 @@ module scd_err #(
       .discard_valid   (rd_discard_valid),
       .discard_since   (rd_discard_since),
       .rb_req          (seq_rb_req),
-      .rb_rd_en        (seq_rd_en),
       .rb_rd_since     (seq_rd_since),
       .rb_wr_since     (seq_wr_since),
       .redo_ref        (redo_ref),
@@ -417,6 +417,8 @@ module scd_err #(
       .cfg_quiet      (cfg_quiet),
       .cfg_fatal_limit(cfg_fatal_limit),
       .rd_fault_valid (rd_fault_valid),
+      .rd_fault_kind  (rd_fault_kind),
+      .rd_fault_tag   (rd_fault_tag),
       .rd_inflight    (rd_inflight),
       .slot_valid     (slot_valid),
       .slot_cmd       (slot_cmd),
@@ -426,6 +428,8 @@ module scd_err #(
       .quiet          (rd_quiet),
       .rb_req         (rd_rb_req),
       .rb_grant       (!seq_rb_req),
+      .rb_fail_valid  (rb_fail_valid),
+      .rb_fail_tag    (rb_fail_tag),
       .train_restart  (rd_train_restart),
       .drift_restart  (rd_drift_restart),
       .int_rd_recover (int_rd_recover),
@@ -442,7 +446,7 @@ module scd_err #(
   wire rd_rb_take = rd_rb_req && !seq_rb_req;
 
   assign rb_valid      = seq_rb_req || rd_rb_take;
-  assign rb_rd_en      = seq_rb_req ? seq_rd_en : 1'b1;
+  assign rb_rd_en      = 1'b1;
   assign rb_rd_all     = !seq_rb_req;
   assign rb_rd_since   = seq_rd_since;
   assign rb_rd_count   = !seq_rb_req;

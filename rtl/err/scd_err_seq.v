@@ -76,7 +76,6 @@ module scd_err_seq #(
     output wire                          discard_valid,
     output wire [       `SCD_TIME_W-1:0] discard_since,
     output wire                          rb_req,
-    output wire                          rb_rd_en,
     output wire [       `SCD_TIME_W-1:0] rb_rd_since,
     output wire [       `SCD_TIME_W-1:0] rb_wr_since,
 
@@ -124,14 +123,13 @@ module scd_err_seq #(
   localparam [4:0] ST_MR5 = 5'd12;
   localparam [4:0] ST_TMOD = 5'd13;
   localparam [4:0] ST_REF = 5'd14;
-  localparam [4:0] ST_DISCARD = 5'd15;
-  localparam [4:0] ST_DRAIN = 5'd16;
-  localparam [4:0] ST_CLOSE_NEXT = 5'd17;
-  localparam [4:0] ST_CLOSE = 5'd18;
-  localparam [4:0] ST_SW_MRS = 5'd19;
-  localparam [4:0] ST_SW_MOD = 5'd20;
-  localparam [4:0] ST_ROLLBACK = 5'd21;
-  localparam [4:0] ST_SW_TRP = 5'd22;
+  localparam [4:0] ST_DRAIN = 5'd15;
+  localparam [4:0] ST_CLOSE_NEXT = 5'd16;
+  localparam [4:0] ST_CLOSE = 5'd17;
+  localparam [4:0] ST_SW_MRS = 5'd18;
+  localparam [4:0] ST_SW_MOD = 5'd19;
+  localparam [4:0] ST_ROLLBACK = 5'd20;
+  localparam [4:0] ST_SW_TRP = 5'd21;
 
   // Waits in CK start three CK early, because the phase of the placed
   // command is not known here, and end with at most one clock of CK left.
@@ -272,7 +270,7 @@ module scd_err_seq #(
             state_next  = ST_PAR_WAIT;
             parity_next = 1'b1;
           end else begin
-            state_next = ST_ROLLBACK;
+            state_next = ST_DRAIN;
           end
         end
       end
@@ -289,7 +287,7 @@ module scd_err_seq #(
       // Per rank: wake, mode restore, PRE-all, tRP, MR5, tMOD, REF if woken
       ST_RANK_NEXT: begin
         if (!any_todo) begin
-          state_next = ST_DISCARD;
+          state_next = ST_DRAIN;
         end else begin
           rank_next             = first_todo[0];
           todo_next[first_todo] = 1'b0;
@@ -389,15 +387,12 @@ module scd_err_seq #(
         end
       end
 
-      // Read data of the window is discarded and drained, and the second
-      // PRE-all goes out with parity checked again.
-      ST_DISCARD: begin
-        state_next = ST_DRAIN;
-      end
-
+      // Reads of the window were discarded at the alert. Their data drains
+      // before the rollback, and a parity recovery then sends the second
+      // PRE-all with parity checked again.
       ST_DRAIN: begin
         if (!rd_inflight) begin
-          state_next = ST_CLOSE_NEXT;
+          state_next = parity_reg ? ST_CLOSE_NEXT : ST_ROLLBACK;
           todo_next  = involved_reg;
         end
       end
@@ -575,10 +570,7 @@ module scd_err_seq #(
   assign snap             = pulse_start && replay_on;
   assign collect          = !idle;
   assign clear            = rollback;
-  assign discard_valid    = (state_reg == ST_DISCARD);
-  assign discard_since    = anchor_reg - {{(TIME_W - 8) {1'b0}}, cfg_par_win};
   assign rb_req           = rollback;
-  assign rb_rd_en         = parity_reg;
   assign rb_rd_since      = anchor_reg - {{(TIME_W - 8) {1'b0}}, cfg_par_win};
   assign rb_wr_since      = anchor_reg - {{(TIME_W - 8) {1'b0}}, wr_win};
   assign redo_ref         = par_done ? (ref_win & rank_enable) : {RANKS{1'b0}};
@@ -592,5 +584,12 @@ module scd_err_seq #(
   assign int_par_replay   = par_done;
   assign int_crc_replay   = rollback && !parity_reg;
   assign int_replay_limit = rollback && (run_next == cfg_replay_limit) && (replay_run != run_next);
+
+  // Reads of the window are discarded at the alert, whatever its class. The
+  // data path releases a line once the parity window has passed since its
+  // issue, which is no later than this clock for the oldest read of the
+  // window.
+  assign discard_valid = start_new;
+  assign discard_since = now - {{(TIME_W - 8) {1'b0}}, cfg_par_win};
 
 endmodule

@@ -484,8 +484,7 @@ module tb_err;
     if (m_mnt_valid[B_MIN] || err_freeze[B_MIN] || rb_valid[B_MIN] && rb_wr_en[B_MIN] ||
         rd_discard_valid[B_MIN])
       fail("minimal build started a replay");
-    if (m_mnt_valid[B_CRC] || rd_discard_valid[B_CRC] || int_par_replay[B_CRC])
-      fail("CRC-only build ran a parity recovery");
+    if (m_mnt_valid[B_CRC] || int_par_replay[B_CRC]) fail("CRC-only build ran a parity recovery");
     if (int_crc_replay[B_PAR]) fail("parity-only build ran a CRC replay");
 
     // full build
@@ -726,8 +725,7 @@ module tb_err;
           (got.cmd == `SCD_CMD_MRS && (got.mr != want[i].mr || got.addr != want[i].addr)) ||
           (got.cmd == `SCD_CMD_PREA && !got.addr[10]))
         fail($sformatf("command %0d: %s, expected %s", i, show(got), show(want[i])));
-      if (i < e.list.size() && discard_at >= 0 && got.clock > discard_at)
-        fail("recovery command after the discard");
+      if (discard_at < 0 || got.clock <= discard_at) fail("recovery command before the discard");
       if (i >= e.list.size() && got.cmd == `SCD_CMD_PREA) begin
         if (discard_at < 0 || got.clock <= discard_at) fail("second PRE-all before the discard");
         if (rd_inflight_on_discard && got.clock <= inflight_drop_at)
@@ -853,8 +851,14 @@ module tb_err;
                        now_of(first_t0 - ((crc_win > par_win) ? crc_win : par_win))));
       if (freeze_fall < rb_at || freeze_fall > rb_at + 1) fail("freeze not dropped after the rollback");
     end
+    // The discard must come with the freeze, because the oldest read of the
+    // window is released in that clock.
     if (discards != 1) fail($sformatf("%0d discards", discards));
-    else if (seen_discard_since != now_of(first_t0 - par_win)) fail("discard since");
+    else begin
+      if (seen_discard_since != now_of(first_t0 - par_win)) fail("discard since");
+      if (discard_at != first_t0)
+        fail($sformatf("discard at clock %0d, the alert at %0d", discard_at, first_t0));
+    end
     if (seen_redo_ref != e.redo_ref)
       fail($sformatf("redo_ref %b, expected %b", seen_redo_ref, e.redo_ref));
     if (seen_redo_zqcs != e.redo_zqcs)
@@ -981,22 +985,28 @@ module tb_err;
     reg_read(REG_ALERT_CNT, v);
     if (v[31:16] != 1 || v[15:0] != 0) fail($sformatf("ALERT_COUNT %h after a glitch", v));
 
-    // CRC pulse: only writes are rolled back
+    // CRC pulse: the writes of the CRC window and the reads of the parity
+    // window, discarded at the alert, are rolled back once read data drains
     section = "CRC pulse";
     clear_observation();
     traffic(30, 1);
+    rd_inflight_on_discard = 1;
     p = add_pulse(4 * cyc + 6, crc_pw);
     while (freeze_rise < 0 && 4 * cyc < p.start + 100) traffic(1, 1);
     if (freeze_rise != expected_freeze(p))
       fail($sformatf("freeze at clock %0d, expected %0d", freeze_rise, expected_freeze(p)));
     wait_idle(200);
+    rd_inflight_on_discard = 0;
     if (err_placed.size() != 0) fail("CRC replay placed commands");
-    if (discards != 0) fail("CRC replay discarded reads");
+    if (discards != 1 || discard_at != first_t0) fail("CRC alert did not discard reads at the alert");
+    else if (seen_discard_since != now_of(first_t0 - par_win)) fail("CRC discard since");
     if (rb_at < 0) fail("no CRC rollback");
     else begin
-      if (seen_rd_en || !seen_wr_en) fail("CRC rollback includes reads");
+      if (!seen_rd_en || !seen_wr_en) fail("CRC rollback without reads and writes");
+      if (seen_rd_since != now_of(first_t0 - par_win)) fail("CRC rollback read since");
       if (seen_wr_since != now_of(first_t0 - crc_win)) fail("CRC rollback since");
-      if (rb_at > (p.start + p.width) / 4 + 6) fail("CRC rollback late");
+      if (rb_at <= inflight_drop_at) fail("CRC rollback with reads in flight");
+      if (rb_at > (p.start + p.width) / 4 + 6 && rb_at > inflight_drop_at + 3) fail("CRC rollback late");
     end
     if (crc_replays[B_FULL] != 1 || par_replays[B_FULL] != 0) fail("CRC interrupt");
     if (crc_replays[B_CRC] != 1) fail("CRC-only build did not replay");
