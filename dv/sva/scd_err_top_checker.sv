@@ -123,6 +123,9 @@ module scd_err_top_checker #(
   // the same bank and column, so a tag that reappears at another address
   // retired without its replay. Reads are left out, because the ports do not
   // show which of them had delivered before the rollback.
+  // A tag is forgotten once its WR is half the time range old, as the
+  // scheduler's stale bit does, because the wrapped difference would place
+  // an older WR inside the window again.
   logic [`SCD_TIME_W-1:0]     tag_time_reg  [TAGS];
   logic [22:0]                tag_where_reg [TAGS];
   logic [TAGS-1:0]            tag_write_reg;
@@ -148,6 +151,13 @@ module scd_err_top_checker #(
           if (tag_seen_reg[t]) begin
             if (tag_write_reg[t] && rb_wr_en && at_or_after(tag_time_reg[t], rb_wr_since)) owed[t] = 1'b1;
           end
+
+      // stale tags
+      for (int t = 0; t < TAGS; t++) begin
+        logic [`SCD_TIME_W-1:0] age;
+        age = err_now - tag_time_reg[t];
+        if (tag_seen_reg[t] && age[`SCD_TIME_W-1]) tag_seen_reg[t] <= 1'b0;
+      end
 
       for (int p = 0; p < PH; p++) begin
         logic [`SCD_CMD_W-1:0] c;

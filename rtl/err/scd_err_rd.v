@@ -13,6 +13,8 @@ module scd_err_rd #(
 
     // data path
     input  wire                             rd_fault_valid,
+    input  wire [             `SCD_RDF_W-1:0] rd_fault_kind,
+    input  wire [             `SCD_TAG_W-1:0] rd_fault_tag,
     input  wire                             rd_inflight,
 
     // slot bus
@@ -26,6 +28,8 @@ module scd_err_rd #(
     output wire                             quiet,
     output wire                             rb_req,
     input  wire                             rb_grant,
+    output reg                              rb_fail_valid,
+    output reg  [             `SCD_TAG_W-1:0] rb_fail_tag,
     output wire [                RANKS-1:0] train_restart,
     output wire [                RANKS-1:0] drift_restart,
 
@@ -166,6 +170,26 @@ module scd_err_rd #(
 
       default: state_next = ST_IDLE;
     endcase
+  end
+
+  // ==========================================================================
+  // Read charged with the failure
+  // ==========================================================================
+  // The first fault that names a read picks the entry whose retry count the
+  // rollback raises. A spurious word names no read, so a later fault of the
+  // same recovery may still name one.
+  wire fault_names_read = rd_fault_valid && (rd_fault_kind != `SCD_RDF_SPURIOUS);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rb_fail_valid <= 1'b0;
+      rb_fail_tag   <= {`SCD_TAG_W{1'b0}};
+    end else if (released) begin
+      rb_fail_valid <= 1'b0;
+    end else if (fault_names_read && !rb_fail_valid) begin
+      rb_fail_valid <= 1'b1;
+      rb_fail_tag   <= rd_fault_tag;
+    end
   end
 
   // ==========================================================================

@@ -112,6 +112,8 @@ module scd_sched #(
     input  wire                      rb_rd_all,
     input  wire [   `SCD_TIME_W-1:0] rb_rd_since,
     input  wire                      rb_rd_count,
+    input  wire                      rb_fail_valid,
+    input  wire [    `SCD_TAG_W-1:0] rb_fail_tag,
     input  wire                      rb_wr_en,
     input  wire [   `SCD_TIME_W-1:0] rb_wr_since,
     output wire                      rd_fail_valid,
@@ -262,6 +264,12 @@ module scd_sched #(
   wire [`SCD_TIME_W-1:0] issue_time = err_now + {{(`SCD_TIME_W - 1) {1'b0}}, 1'b1};
   wire rb_read = rb_valid & rb_rd_en;
   wire rb_write = rb_valid & rb_wr_en;
+
+  // The failure is charged to the entry named by the fault's tag only.
+  wire rb_fail_write = rb_fail_tag[`SCD_TAG_WRQ];
+  wire rq_rb_count = rb_rd_count & rb_fail_valid & ~rb_fail_write;
+  wire wq_rb_count = rb_rd_count & rb_fail_valid & rb_fail_write;
+  wire [`SCD_IDX_W-1:0] rb_fail_index = rb_fail_tag[`SCD_IDX_W-1:0];
 
   // Picks made in the rollback clock do not see the entries returned to
   // pending, so they are dropped to keep the age order.
@@ -529,7 +537,8 @@ module scd_sched #(
       .rb_valid       (rb_read),
       .rb_all         (rb_rd_all),
       .rb_since       (rb_rd_since),
-      .rb_count       (rb_rd_count),
+      .rb_count       (rq_rb_count),
+      .rb_count_index (rb_fail_index),
       .retry_limit    (cfg_retry),
       .fail_clear     (rd_fail_take),
       .fail_clear_index(rq_fail_index),
@@ -643,7 +652,8 @@ module scd_sched #(
       .rb_rd_valid      (rb_read),
       .rb_rd_all        (rb_rd_all),
       .rb_rd_since      (rb_rd_since),
-      .rb_count         (rb_rd_count),
+      .rb_count         (wq_rb_count),
+      .rb_count_index   (rb_fail_index),
       .retry_limit      (cfg_retry),
       .rb_wr_valid      (rb_write),
       .rb_wr_since      (rb_wr_since),

@@ -71,6 +71,7 @@ module scd_sched_rdq #(
     input  wire                   rb_all,
     input  wire [`SCD_TIME_W-1:0] rb_since,
     input  wire                   rb_count,
+    input  wire [ `SCD_IDX_W-1:0] rb_count_index,
     input  wire [    RETRY_W-1:0] retry_limit,
     input  wire                   fail_clear,
     input  wire [ `SCD_IDX_W-1:0] fail_clear_index,
@@ -224,8 +225,9 @@ module scd_sched_rdq #(
       wire in_window = rb_all | (~stale_reg & ~since_gap[`SCD_TIME_W-1]);
       wire rollback = rb_valid & (state_reg == ST_ISSUED) & ~done & ~forwarded_reg & ~failed_reg &
           in_window;
-      wire [RETRY_W-1:0] retry_next = retry_reg + {{(RETRY_W - 1) {1'b0}}, rb_count};
-      wire give_up = rb_count & (retry_next >= retry_limit);
+      wire charged = rb_count & (rb_count_index == ENTRY_ID);
+      wire [RETRY_W-1:0] retry_next = retry_reg + {{(RETRY_W - 1) {1'b0}}, charged};
+      wire give_up = charged & (retry_next >= retry_limit);
 
       // row hit next state, the new entry starting from the open-row table
       wire [BANK_W-1:0] hit_bank = alloc ? ins_bank : bank;

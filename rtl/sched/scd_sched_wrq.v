@@ -88,6 +88,7 @@ module scd_sched_wrq #(
     input  wire                   rb_rd_all,
     input  wire [`SCD_TIME_W-1:0] rb_rd_since,
     input  wire                   rb_count,
+    input  wire [ `SCD_IDX_W-1:0] rb_count_index,
     input  wire [    RETRY_W-1:0] retry_limit,
     input  wire                   rb_wr_valid,
     input  wire [`SCD_TIME_W-1:0] rb_wr_since,
@@ -270,8 +271,9 @@ module scd_sched_wrq #(
           (rb_rd_all | (~stale_reg & ~rd_gap[`SCD_TIME_W-1]));
       wire write_rollback = rb_wr_valid & done_state[gi] & ~freeing[gi] & ~stale_reg &
           ~wr_gap[`SCD_TIME_W-1];
-      wire [RETRY_W-1:0] retry_next = retry_reg + {{(RETRY_W - 1) {1'b0}}, rb_count};
-      wire give_up = rb_count & (retry_next >= retry_limit);
+      wire charged = rb_count & (rb_count_index == ENTRY_ID);
+      wire [RETRY_W-1:0] retry_next = retry_reg + {{(RETRY_W - 1) {1'b0}}, charged};
+      wire give_up = charged & (retry_next >= retry_limit);
       wire window_done = (elapsed > {{(`SCD_TIME_W - 8) {1'b0}}, crc_window}) &
           (elapsed >= {{(`SCD_TIME_W - 8) {1'b0}}, retain});
 

@@ -431,6 +431,8 @@ module scd_top #(
   wire                                    rb_rd_all;
   wire [`SCD_TIME_W-1:0]                  rb_rd_since;
   wire                                    rb_rd_count;
+  wire                                    rb_fail_valid;
+  wire [`SCD_TAG_W-1:0]                   rb_fail_tag;
   wire                                    rb_wr_en;
   wire [`SCD_TIME_W-1:0]                  rb_wr_since;
   wire                                    rd_fail_valid;
@@ -967,6 +969,8 @@ module scd_top #(
       .rb_rd_all     (rb_rd_all),
       .rb_rd_since   (rb_rd_since),
       .rb_rd_count   (rb_rd_count),
+      .rb_fail_valid (rb_fail_valid),
+      .rb_fail_tag   (rb_fail_tag),
       .rb_wr_en      (rb_wr_en),
       .rb_wr_since   (rb_wr_since),
       .rd_fail_valid (rd_fail_valid),
@@ -1304,6 +1308,8 @@ module scd_top #(
       .rb_rd_all       (rb_rd_all),
       .rb_rd_since     (rb_rd_since),
       .rb_rd_count     (rb_rd_count),
+      .rb_fail_valid   (rb_fail_valid),
+      .rb_fail_tag     (rb_fail_tag),
       .rb_wr_en        (rb_wr_en),
       .rb_wr_since     (rb_wr_since),
       .rd_discard_valid(rd_discard_valid),

@@ -118,6 +118,8 @@ module sched_env #(
   logic                                    rb_rd_all;
   logic [                 `SCD_TIME_W-1:0] rb_rd_since;
   logic                                    rb_rd_count;
+  logic                                    rb_fail_valid;
+  logic [                  `SCD_TAG_W-1:0] rb_fail_tag;
   logic                                    rb_wr_en;
   logic [                 `SCD_TIME_W-1:0] rb_wr_since;
   logic                                    rd_fail_valid;
@@ -205,6 +207,8 @@ module sched_env #(
       .rb_rd_all     (rb_rd_all),
       .rb_rd_since   (rb_rd_since),
       .rb_rd_count   (rb_rd_count),
+      .rb_fail_valid (rb_fail_valid),
+      .rb_fail_tag   (rb_fail_tag),
       .rb_wr_en      (rb_wr_en),
       .rb_wr_since   (rb_wr_since),
       .rd_fail_valid (rd_fail_valid),
@@ -1020,12 +1024,19 @@ module sched_env #(
     merge_q = kept;
   endfunction
 
+  // Request charged with the failure of a counting rollback, -1 for none
+  int rb_charge_id = -1;
+
+  function automatic logic [`SCD_TAG_W-1:0] tag_of(input int id);
+    return {reqs[id].write, `SCD_IDX_W'(reqs[id].entry)};
+  endfunction
+
   function automatic void roll_read(input int id, input bit count);
     if (reqs[id].write) reqs[id].n_rmw = 0;
     else reqs[id].n_rd = 0;
     reqs[id].n_rd_rb++;
     discard_returns(id);
-    if (count) begin
+    if (count && id == rb_charge_id) begin
       reqs[id].n_fail++;
       if (reqs[id].n_fail >= retry_limit) reqs[id].fail_expected = 1;
     end
@@ -1058,6 +1069,8 @@ module sched_env #(
     rb_rd_all   <= rd_all;
     rb_rd_since <= `SCD_TIME_W'(rd_since);
     rb_rd_count <= count;
+    rb_fail_valid <= (rb_charge_id >= 0);
+    rb_fail_tag   <= (rb_charge_id >= 0) ? tag_of(rb_charge_id) : '0;
     rb_wr_en    <= wr_en;
     rb_wr_since <= `SCD_TIME_W'(wr_since);
     @(posedge clk);
@@ -1565,7 +1578,9 @@ module sched_env #(
       if (order[k] != base + k) fail($sformatf("rollback changed the age order (%p)", order));
     drain("age order", 1000);
 
-    // retry limit: two failures each, one rd_fail per entry, no third issue
+    // retry limit: each rollback charges only the read the fault names, so
+    // every entry fails on its own second charge and the rest are returned
+    // to pending uncounted
     set_err(0, 0, 2);
     base = reqs.size();
     ret_hold = 1;
@@ -1581,10 +1596,19 @@ module sched_env #(
     stim_q.push_back(s);
     wait_reads("retry limit", base, base + 3);
     for (int round = 0; round < 2; round++) begin
-      freeze_on();
-      rollback(1, 1, 0, 1, 0, 0);
-      freeze_off();
-      if (round == 0) wait_reads("retry limit", base, base + 3);
+      for (int k = 0; k < 4; k++) begin
+        freeze_on();
+        rb_charge_id = base + k;
+        rollback(1, 1, 0, 1, 0, 0);
+        rb_charge_id = -1;
+        freeze_off();
+        for (int i = base; i < base + 4; i++)
+          if (!reqs[i].fail_expected) wait_reads("retry limit", i, i);
+      end
+      for (int i = base; i < base + 4; i++)
+        if (reqs[i].fail_expected != (round == 1))
+          fail($sformatf("request %0d: failure expected %0d after round %0d", i,
+                         reqs[i].fail_expected, round));
     end
     wait_clocks(20);
     begin
@@ -1647,6 +1671,29 @@ module sched_env #(
       $display("[%s] crc retention: %0d writes rolled back", NAME, rolled);
       if (rolled == 0) fail("no write rolled back within the CRC window");
     end
+
+    // an entry reused half the time range after its last write: the old
+    // issue time falls inside the window again once err_now has wrapped, and
+    // only the new write's own issue time decides its rollback
+    base = reqs.size();
+    stim_q.push_back(make_stim(1, 0, 2, 1, 62, 7));
+    drain("entry reuse setup", 1000);
+    while (((err_now - reqs[base].wr_time) & ((1 << `SCD_TIME_W) - 1)) !=
+           (1 << (`SCD_TIME_W - 1)) + 200)
+      @(posedge clk);
+    stim_q.push_back(make_stim(1, 0, 2, 1, 63, 9));
+    wait_write("entry reuse", base + 1);
+    if (reqs[base+1].entry != reqs[base].entry)
+      fail("entry reuse: the second write took another entry");
+    freeze_on();
+    rollback(0, 0, 0, 0, 1, reqs[base+1].wr_time + 1);
+    wait_clocks(2);
+    rollback(0, 0, 0, 0, 1, reqs[base+1].wr_time);
+    freeze_off();
+    drain("entry reuse", 1000);
+    if (reqs[base].n_wr_rb != 0 || reqs[base+1].n_wr_rb != 1)
+      fail($sformatf("entry reuse: writes rolled back %0d and %0d times, expected 0 and 1",
+                     reqs[base].n_wr_rb, reqs[base+1].n_wr_rb));
     set_err(0, 0, 8);
 
     // write after read waits for the parity window and for delivery
@@ -1769,6 +1816,8 @@ module sched_env #(
     rb_rd_all = 0;
     rb_rd_since = '0;
     rb_rd_count = 0;
+    rb_fail_valid = 0;
+    rb_fail_tag = '0;
     rb_wr_en = 0;
     rb_wr_since = '0;
     crc_window = 0;
