@@ -223,6 +223,7 @@ module scd_err_seq #(
 
   wire [RANKS-1:0] owner_train;
   wire [RANKS-1:0] owner_drift;
+  wire             owner_in_window = |(rank_enable & (train_win | drift_win));
 
   genvar r;
   generate
@@ -261,12 +262,15 @@ module scd_err_seq #(
 
       // Only a write CRC pulse ends within the CRC limit, and both kinds wait
       // here for the end of the pulse, so nothing is placed while it is low.
+      // A CRC pulse whose window holds a training or drift command is
+      // recovered as a parity error. Their reads were discarded at the alert,
+      // and the parity steps restore a mode they set before they restart.
       ST_CLASSIFY: begin
         if (!crc_on) begin
           state_next  = ST_PAR_WAIT;
           parity_next = 1'b1;
         end else if (pulse_end) begin
-          if (par_on && (pulse_width > limit_crc)) begin
+          if ((par_on && (pulse_width > limit_crc)) || owner_in_window) begin
             state_next  = ST_PAR_WAIT;
             parity_next = 1'b1;
           end else begin

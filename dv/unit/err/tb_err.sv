@@ -312,6 +312,8 @@ module tb_err;
   int bank_delay;
   bit freeze_prev;
   int filtered_pulses;
+  int crc_escalations;
+  bit crc_escalate_ok;
   int rd_inflight_left;
   bit rd_inflight_on_discard;
   int inflight_hold;
@@ -484,7 +486,8 @@ module tb_err;
     if (m_mnt_valid[B_MIN] || err_freeze[B_MIN] || rb_valid[B_MIN] && rb_wr_en[B_MIN] ||
         rd_discard_valid[B_MIN])
       fail("minimal build started a replay");
-    if (m_mnt_valid[B_CRC] || int_par_replay[B_CRC]) fail("CRC-only build ran a parity recovery");
+    if ((m_mnt_valid[B_CRC] || int_par_replay[B_CRC]) && !crc_escalate_ok)
+      fail("CRC-only build ran a parity recovery");
     if (int_crc_replay[B_PAR]) fail("parity-only build ran a CRC replay");
 
     // full build
@@ -573,6 +576,7 @@ module tb_err;
     bit init_redo;
     int init_index;
     logic [RANKS-1:0] involved;
+    bit owner_cmd;
   } expect_t;
 
   function automatic logic [17:0] mr_value(input int rank, input int mr);
@@ -602,6 +606,7 @@ module tb_err;
     e.init_redo = 0;
     e.init_index = 0;
     e.involved = '0;
+    e.owner_cmd = 0;
     for (int r = 0; r < RANKS; r++) begin
       power[r] = 0;
       mr3_doubt[r] = 0;
@@ -668,6 +673,7 @@ module tb_err;
         e.redo_zqcs[r] = 0;
         continue;
       end
+      e.owner_cmd |= train_cmd[r] || drift_cmd[r];
       if (!(awake || power[r])) continue;
       e.involved[r] = 1;
       if (power[r]) begin
@@ -822,6 +828,10 @@ module tb_err;
     if (freeze_rise != expected_freeze(p))
       fail($sformatf("freeze at clock %0d, expected %0d", freeze_rise, expected_freeze(p)));
     e = model_parity(freeze_rise, two_ranks);
+    if (e.owner_cmd) begin
+      crc_escalations++;
+      crc_escalate_ok = 1;
+    end
     if (restart_width != 0) begin
       wait_clocks(restart_after);
       p2 = add_pulse(4 * cyc + 2, restart_width);
@@ -868,6 +878,7 @@ module tb_err;
     if (seen_init_redo != e.init_redo || (e.init_redo && seen_init_index != e.init_index))
       fail($sformatf("init redo %0d index %0d, expected %0d index %0d", seen_init_redo,
                      seen_init_index, e.init_redo, e.init_index));
+    crc_escalate_ok = 0;
   endtask
 
   // ==========================================================================
@@ -885,6 +896,8 @@ module tb_err;
     rd_inflight_on_discard = 0;
     rd_hold_expected = 0;
     filtered_pulses = 0;
+    crc_escalations = 0;
+    crc_escalate_ok = 0;
     foreach (par_replays[i]) begin
       par_replays[i] = 0;
       crc_replays[i] = 0;
@@ -1011,6 +1024,31 @@ module tb_err;
     if (crc_replays[B_FULL] != 1 || par_replays[B_FULL] != 0) fail("CRC interrupt");
     if (crc_replays[B_CRC] != 1) fail("CRC-only build did not replay");
     if (par_replays[B_PAR] != 1) fail("parity-only build did not replay a short pulse");
+
+    // CRC pulse with a drift read in the window: the read is discarded at
+    // the alert, so the parity steps run and drift measures again
+    section = "CRC pulse with a drift read";
+    traffic(20, 1);
+    begin
+      int par_before = par_replays[B_FULL];
+      int crc_before = crc_replays[B_FULL];
+      clear_observation();
+      issue(make(`SCD_CMD_RD, 1, `SCD_SRC_DRIFT, 0, 0, 0));
+      traffic(2, 1);
+      p = add_pulse(4 * cyc + 6, crc_pw);
+      while (freeze_rise < 0 && 4 * cyc < p.start + 100) step();
+      e = model_parity(freeze_rise, 1);
+      crc_escalations++;
+      crc_escalate_ok = 1;
+      wait_idle(20000);
+      crc_escalate_ok = 0;
+      check_commands(e, 0);
+      if (e.drift != 2'b10) fail("model: drift read not in the window");
+      if (seen_drift != e.drift) fail($sformatf("drift_restart %b, expected %b", seen_drift, e.drift));
+      if (rb_at < 0 || !seen_rd_en) fail("no rollback of the reads");
+      if (par_replays[B_FULL] != par_before + 1 || crc_replays[B_FULL] != crc_before)
+        fail("CRC pulse with a drift read not recovered as a parity error");
+    end
 
     // Parity pulse with traffic, REF, ZQCS and an init MRS sequence in the
     // window
@@ -1296,7 +1334,7 @@ module tb_err;
       fail($sformatf("int_alert %0d / %0d, filtered pulses %0d", alerts[B_FULL], alerts[B_MIN],
                      filtered_pulses));
     if (par_replays[B_MIN] != 0 || crc_replays[B_MIN] != 0) fail("minimal build replayed");
-    if (par_replays[B_CRC] != 0) fail("CRC-only build ran a parity replay");
+    if (par_replays[B_CRC] != crc_escalations) fail("CRC-only build ran a parity replay");
     if (crc_replays[B_PAR] != 0) fail("parity-only build ran a CRC replay");
   endfunction
 
