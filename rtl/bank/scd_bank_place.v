@@ -155,7 +155,10 @@ module scd_bank_place #(
   reg                      is_mrs;
   reg                      is_pde;
   reg                      is_exit;
-  reg     [        NP-1:0] bank_sel;
+  reg     [        NP-1:0] act_sel;
+  reg     [        NP-1:0] rd_sel;
+  reg     [        NP-1:0] wr_sel;
+  reg     [        NP-1:0] pre_sel;
   reg                      bank_is_open;
   reg                      bank_hit;
   reg     [    BANK_W-1:0] bank_id;
@@ -166,6 +169,8 @@ module scd_bank_place #(
 
   // The masks are selected with one-hot AND-OR terms rather than a case
   // statement and an indexed part-select, to keep the selection shallow.
+  // Each command class is selected by bank first, so the command decode
+  // enters only at the last AND-OR.
   always @(*) begin
     mnt_legal = {NMNT{1'b0}};
     mnt_first = {NMNT * NP{1'b0}};
@@ -196,20 +201,25 @@ module scd_bank_place #(
       rank_first = {RANKS * NP{1'b0}};
       for (rk = 0; rk < RANKS; rk = rk + 1) begin
         // bank masks
-        bank_sel = {NP{1'b0}};
+        act_sel = {NP{1'b0}};
+        rd_sel = {NP{1'b0}};
+        wr_sel = {NP{1'b0}};
+        pre_sel = {NP{1'b0}};
         bank_is_open = 1'b0;
         for (k = 0; k < RANK_BANKS; k = k + 1) begin
           b = rk * RANK_BANKS + k;
           bank_id = k[BANK_W-1:0];
           bank_hit = (src_local == bank_id);
-          bank_sel = bank_sel | ({NP{bank_hit}} & (({NP{is_act}} & act_mask[b*NP+:NP])
-              | ({NP{is_rd}} & rd_mask[b*NP+:NP]) | ({NP{is_wr}} & wr_mask[b*NP+:NP])
-              | ({NP{is_pre}} & pre_mask[b*NP+:NP])));
+          act_sel = act_sel | ({NP{bank_hit}} & act_mask[b*NP+:NP]);
+          rd_sel = rd_sel | ({NP{bank_hit}} & rd_mask[b*NP+:NP]);
+          wr_sel = wr_sel | ({NP{bank_hit}} & wr_mask[b*NP+:NP]);
+          pre_sel = pre_sel | ({NP{bank_hit}} & pre_mask[b*NP+:NP]);
           bank_is_open = bank_is_open | (bank_hit & bank_open[b]);
         end
 
-        // rank masks
-        src_mask = bank_sel | ({NP{is_prea}} & prea_mask[rk*NP+:NP])
+        // command masks
+        src_mask = ({NP{is_act}} & act_sel) | ({NP{is_rd}} & rd_sel) | ({NP{is_wr}} & wr_sel)
+            | ({NP{is_pre}} & pre_sel) | ({NP{is_prea}} & prea_mask[rk*NP+:NP])
             | ({NP{is_ref}} & ref_mask[rk*NP+:NP]) | ({NP{is_sre}} & sre_mask[rk*NP+:NP])
             | ({NP{is_mrs}} & mrs_mask[rk*NP+:NP]
                & (src_pda ? bus_wr_mask[rk*NP+:NP] : {NP{1'b1}}))
@@ -324,7 +334,9 @@ module scd_bank_place #(
 
   assign m_pda = m_bus & (m_cmd == `SCD_CMD_MRS);
 
-  wire m_placed = |m_phase;
+  // A ready source always has a legal phase, so the ready vector stands in
+  // for the placed phase and keeps the phase selection out of this path.
+  wire m_placed = |mnt_ready;
 
   // ==========================================================================
   // Scheduler candidates: CAS, then PRE, then ACT
