@@ -335,6 +335,26 @@ module scd_tb #(
   );
 `undef SCD_TB_AXI
 
+  scd_tb_busmon #(
+      .RANKS(RANKS)
+  ) u_busmon (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dfi_address(dfi_address),
+      .dfi_bank   (dfi_bank),
+      .dfi_bg     (dfi_bg),
+      .dfi_act_n  (dfi_act_n),
+      .dfi_ras_n  (dfi_ras_n),
+      .dfi_cas_n  (dfi_cas_n),
+      .dfi_we_n   (dfi_we_n),
+      .dfi_cs_n   (dfi_cs_n),
+      .dfi_reset_n(dfi_reset_n),
+      .arvalid    (arvalid),
+      .arready    (arready),
+      .awvalid    (awvalid),
+      .awready    (awready)
+  );
+
   // ==========================================================================
   // Harness checks
   // ==========================================================================

@@ -832,11 +832,26 @@
                  $sformatf(" (%0d REF issued, %0d due in the window)", refs, due));
   endtask
 
-  task automatic test_target_random();
-    real pct;
+  // Random lines at 2:1 reads to writes on one rank. The firmware fields and
+  // the generator's queue depth can be overridden from the command line for
+  // exploration; the listed tests never do.
+  int random_queue_depth = 8;
+
+  task automatic random_2to1_settings();
+    void'($value$plusargs("queue_depth=%d", random_queue_depth));
+    void'($value$plusargs("wr_hi=%d", env.cfg.wr_hi));
+    void'($value$plusargs("wr_lo=%d", env.cfg.wr_lo));
+    void'($value$plusargs("age_cap=%d", env.cfg.age_cap));
+    void'($value$plusargs("page_to=%d", env.cfg.page_to));
+    void'($value$plusargs("fgr=%d", env.cfg.fgr));
+    void'($value$plusargs("postpone=%d", env.cfg.postpone));
+    void'($value$plusargs("pullin=%d", env.cfg.pullin));
+  endtask
+
+  task automatic random_2to1_measure(input string label, output real pct);
+    longint first_clock;
     env.cfg.enable_build_features();
     env.cfg.ref_en = 1;
-    env.watchdog   = 120000;
     bring_up();
     full_backpressure_off();
     gen_stop = 0;
@@ -844,7 +859,7 @@
       begin
         while (!gen_stop) begin
           for (int p = 0; p < 4; p++)
-            while (env.rd_q[p].size() + env.wr_q[p].size() < 8) begin
+            while (env.rd_q[p].size() + env.wr_q[p].size() < random_queue_depth) begin
               scd_tb_txn t;
               bit [39:0] a;
               a = {6'h0, 27'($urandom), 6'h0} & ((40'h1 << (6 + env.cfg.map_pos[`SCD_MAP_FIELD_RANK])) - 1);
@@ -860,10 +875,73 @@
       end
     join_none
     wait_clocks(2000);
+    first_clock = env.cycle + 1;
     measure_bus(20000, pct);
     gen_stop = 1;
     drain();
+    u_busmon.report(first_clock, 20000, label);
+  endtask
+
+  task automatic test_target_random();
+    real pct;
+    env.watchdog = 120000;
+    random_2to1_settings();
+    random_2to1_measure("target_random", pct);
     print_target("random_2to1_bus_util", pct, "percent", ">=", 55.0, " (tFAW bound 16/34 = 47.1 percent)");
+  endtask
+
+  // Firmware settings that a user may program, each measured from a fresh
+  // bring-up with the traffic of target_random. The figures are printed, not
+  // judged.
+  typedef struct {
+    string name;
+    int    queue_depth;
+    int    wr_hi;
+    int    wr_lo;
+    int    page_to;
+    int    age_cap;
+    int    postpone;
+    int    fgr;
+  } sweep_point_t;
+
+  task automatic test_target_random_sweep();
+    sweep_point_t points[$];
+    real pct, best_pct;
+    string best;
+    points.push_back('{"test_settings",                8, 32,  8, 64, 512, 8, 0});
+    points.push_back('{"queue_depth_16",              16, 32,  8, 64, 512, 8, 0});
+    points.push_back('{"queue_depth_32",              32, 32,  8, 64, 512, 8, 0});
+    points.push_back('{"watermarks_40_24",             8, 40, 24, 64, 512, 8, 0});
+    points.push_back('{"watermarks_36_28",             8, 36, 28, 64, 512, 8, 0});
+    points.push_back('{"watermarks_40_36",             8, 40, 36, 64, 512, 8, 0});
+    points.push_back('{"watermarks_40_36_page_to_8",   8, 40, 36,  8, 512, 8, 0});
+    points.push_back('{"page_to_8",                    8, 32,  8,  8, 512, 8, 0});
+    points.push_back('{"postpone_0",                   8, 32,  8, 64, 512, 0, 0});
+    points.push_back('{"watermarks_40_36_postpone_0",  8, 40, 36, 64, 512, 0, 0});
+    points.push_back('{"fgr_2x_postpone_0",            8, 32,  8, 64, 512, 0, 1});
+    points.push_back('{"fgr_4x_postpone_0",            8, 32,  8, 64, 512, 0, 2});
+    points.push_back('{"age_cap_256",                  8, 32,  8, 64, 256, 8, 0});
+    points.push_back('{"watermarks_16_8",              8, 16,  8, 64, 512, 8, 0});
+    env.watchdog = 80000 * points.size();
+    best_pct = 0.0;
+    foreach (points[i]) begin
+      random_queue_depth = points[i].queue_depth;
+      env.cfg.wr_hi      = points[i].wr_hi;
+      env.cfg.wr_lo      = points[i].wr_lo;
+      env.cfg.page_to    = points[i].page_to;
+      env.cfg.age_cap    = points[i].age_cap;
+      env.cfg.postpone   = points[i].postpone;
+      env.cfg.fgr        = points[i].fgr;
+      random_2to1_measure(points[i].name, pct);
+      $display("INFO random_2to1_sweep %s: %0.1f percent (queue depth %0d, WR_HI %0d, WR_LO %0d, PAGE_TO %0d, AGE_CAP %0d, POSTPONE %0d, FGR %0d)",
+               points[i].name, pct, points[i].queue_depth, points[i].wr_hi, points[i].wr_lo,
+               points[i].page_to, points[i].age_cap, points[i].postpone, points[i].fgr);
+      if (pct > best_pct) begin
+        best_pct = pct;
+        best     = points[i].name;
+      end
+    end
+    $display("INFO random_2to1_sweep best: %s at %0.1f percent", best, best_pct);
   endtask
 
   task automatic test_target_latency();
@@ -916,4 +994,5 @@
   `SCD_TB_TEST(fault_rddata_spurious,   test_read_fault(3))
   `SCD_TB_TEST(target_stream,           test_target_stream())
   `SCD_TB_TEST(target_random,           test_target_random())
+  `SCD_TB_TEST(target_random_sweep,     test_target_random_sweep())
   `SCD_TB_TEST(target_latency,          test_target_latency())
