@@ -25,6 +25,7 @@ module scd_train_checker (
     input logic                        m_cap_valid,
     input logic                        train_done,
     input logic                        train_busy,
+    input logic [                 1:0] train_hold,
     input logic                        int_train_fail,
     input logic                        restart_take,
     input logic                        applying_reg,
@@ -73,6 +74,14 @@ module scd_train_checker (
   a_commands_while_busy :
   assert property (m_mnt_valid || m_tap_valid || m_cap_req |-> train_busy)
   else $error("training activity while train_busy is low");
+
+  a_command_on_held_rank :
+  assert property (m_mnt_valid |-> train_hold[m_mnt_rank])
+  else $error("training command on a rank it does not hold");
+
+  a_hold_one_rank :
+  assert property (train_hold != 2'b11)
+  else $error("training holds both ranks");
 
   a_int_pulse :
   assert property (int_train_fail |=> !int_train_fail)

@@ -72,6 +72,7 @@ module scd_refresh_pm #(
   wire             ref_on = cfg_feat[`SCD_FEAT_REF];
   wire             zq_on = cfg_feat[`SCD_FEAT_ZQCS];
   wire             two_ranks = cfg_feat[`SCD_FEAT_TWO_RANKS];
+  wire             drift_on = cfg_feat[`SCD_FEAT_DRIFT];
 
   // ==========================================================================
   // Engine state
@@ -102,6 +103,7 @@ module scd_refresh_pm #(
   wire [RANKS-1:0] sr_wanted;
   wire [RANKS-1:0] drift_room;
   wire [RANKS-1:0] err_exit;
+  wire [RANKS-1:0] drift_keep;
   wire             placed = m_mnt_valid && m_mnt_ready;
 
   genvar r;
@@ -175,6 +177,11 @@ module scd_refresh_pm #(
       assign maint_ok[r] = enable[r] && !rank_sr[r] && !rank_pd[r] && !sr_wanted[r] &&
           !pd_wanted[r] && drift_room[r] && !((state_reg != ST_IDLE) && (rank_reg == r[0]));
       assign maint_abort[r] = enable[r] && (ref_urgent[r] || (sr_wanted[r] && !rank_sr[r]));
+
+      // With drift on, an owed REF is placed under traffic once fewer than
+      // two postponements are left, because a rank kept busy would otherwise
+      // sit at the postponement limit and never give drift a window.
+      assign drift_keep[r] = drift_on && !drift_room[r];
     end
   endgenerate
 
@@ -183,7 +190,10 @@ module scd_refresh_pm #(
   // ==========================================================================
   // Exits come first because traffic waits on them, then urgent refresh, then
   // self-refresh entry, owed refresh, power-down entry and pull-in. Rank 0
-  // wins a tie.
+  // wins a tie. A rank held by drift or training gets no entry and no REF,
+  // also when the REF is urgent. The holder leaves its mode on maint_abort,
+  // and an urgent REF placed right after a VREFDQ training exit would break
+  // tVREFDQX, which the bank unit does not time.
   localparam [2:0] ACT_NONE = 3'd0;
   localparam [2:0] ACT_EXIT_SR = 3'd1;
   localparam [2:0] ACT_EXIT_PD = 3'd2;
@@ -211,13 +221,13 @@ module scd_refresh_pm #(
           if (!pd_wanted[rank] || ref_owed[rank] || sr_wanted[rank]) begin
             action[rank*3+:3] = ACT_EXIT_PD;
           end
-        end else if (ref_urgent[rank]) begin
-          action[rank*3+:3] = ACT_REF_URGENT;
         end else if (drift_busy[rank]) begin
           action[rank*3+:3] = ACT_NONE;
+        end else if (ref_urgent[rank]) begin
+          action[rank*3+:3] = ACT_REF_URGENT;
         end else if (sr_wanted[rank]) begin
           action[rank*3+:3] = ACT_SR;
-        end else if (ref_owed[rank] && !rank_pending[rank]) begin
+        end else if (ref_owed[rank] && (!rank_pending[rank] || drift_keep[rank])) begin
           action[rank*3+:3] = ACT_REF;
         end else if (pd_wanted[rank]) begin
           action[rank*3+:3] = ACT_PD;
@@ -287,10 +297,14 @@ module scd_refresh_pm #(
       end
 
       // A power-down entry is dropped here if traffic came back, since no
-      // command has been requested yet.
+      // command has been requested yet. A sequence that is not urgent is
+      // also dropped when drift or training has just taken the rank, because
+      // it would wait behind their mode and hold up the other rank.
       ST_SETTLE: begin
         settle_next = settle_reg + 2'd1;
         if ((goal_reg == GOAL_PD) && !pd_wanted[rank_reg]) begin
+          state_next = ST_IDLE;
+        end else if (!urgent_reg && drift_busy[rank_reg]) begin
           state_next = ST_IDLE;
         end else if (settle_reg == SETTLE - 2'd1) begin
           state_next = ST_PREA;

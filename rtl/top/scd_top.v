@@ -459,6 +459,7 @@ module scd_top #(
   wire                                    train_done;
   wire                                    train_busy;
   wire [RANKS-1:0]                        drift_busy;
+  wire [RANKS-1:0]                        train_hold;
   wire [RANKS-1:0]                        maint_ok;
   wire [RANKS-1:0]                        maint_abort;
   wire                                    mrd_valid;
@@ -1082,7 +1083,7 @@ module scd_top #(
       .rank_pd     (rank_pd),
       .redo_ref    (redo_ref),
       .redo_zqcs   (redo_zqcs),
-      .drift_busy  (drift_busy),
+      .drift_busy  (drift_busy | train_hold),
       .maint_ok    (maint_ok),
       .maint_abort (maint_abort)
   );
@@ -1438,6 +1439,7 @@ module scd_top #(
       .trn_reg_hit   (train_reg_hit),
       .train_done    (train_done),
       .train_busy    (train_busy),
+      .train_hold    (train_hold),
       .int_train_fail(int_train_fail)
   );
 

@@ -73,6 +73,7 @@ module scd_train #(
     // status
     output wire                                 train_done,
     output wire                                 train_busy,
+    output wire [RANKS-1:0]                     train_hold,
     output wire                                 int_train_fail
 );
 
@@ -236,6 +237,7 @@ module scd_train #(
       .lane_pending  (lane_pending),
       .train_done    (train_done),
       .train_busy    (train_busy),
+      .train_hold    (train_hold),
       .int_train_fail(int_train_fail)
   );
 

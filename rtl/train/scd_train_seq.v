@@ -90,6 +90,7 @@ module scd_train_seq #(
     // status
     output wire                                 train_done,
     output wire                                 train_busy,
+    output wire [RANKS-1:0]                     train_hold,
     output wire                                 int_train_fail
 );
 
@@ -915,5 +916,17 @@ module scd_train_seq #(
   assign train_busy     = busy_reg;
   assign train_done     = done_reg && init_done;
   assign int_train_fail = fail_int_reg;
+
+  // Rank held by a step
+  // The hold drops while a step waits out a refresh or self-refresh request,
+  // so the refresh unit can take the rank. An apply writes taps only.
+  wire hold_any = busy_reg && !applying_reg && (state_reg != ST_PAUSE);
+
+  genvar hold_rank;
+  generate
+    for (hold_rank = 0; hold_rank < RANKS; hold_rank = hold_rank + 1) begin : g_hold
+      assign train_hold[hold_rank] = hold_any && (rank_reg == hold_rank[0]);
+    end
+  endgenerate
 
 endmodule

@@ -88,6 +88,7 @@ module tb_train;
   logic                                 trn_reg_hit;
   logic                                 train_done;
   logic                                 train_busy;
+  logic [                  RANKS-1:0]   train_hold;
   logic                                 int_train_fail;
 
   scd_train #(
@@ -142,6 +143,7 @@ module tb_train;
       .trn_reg_hit   (trn_reg_hit),
       .train_done    (train_done),
       .train_busy    (train_busy),
+      .train_hold    (train_hold),
       .int_train_fail(int_train_fail)
   );
 
@@ -685,12 +687,22 @@ module tb_train;
       n++;
     end
     if (in_training_mode(0)) fail("rank 0 still in a training mode after maint_abort");
+    // the refresh unit takes the rank once training has left its mode
+    n = 0;
+    while (train_hold[0] && n < hold) begin
+      @(posedge clk);
+      n++;
+    end
+    if (train_hold[0]) fail("training still holds rank 0 while it waits out maint_abort");
     repeat (hold) begin
       @(posedge clk);
       if (in_training_mode(0)) fail("rank 0 entered a training mode while maint_abort is high");
+      if (train_hold[0]) fail("training took rank 0 back while maint_abort is high");
     end
     abort_seen_exit++;
     maint_abort[0] = 1'b0;
+    repeat (4) @(posedge clk);
+    if (!train_hold[0]) fail("training did not take rank 0 back after maint_abort fell");
   endtask
 
   // ==========================================================================
