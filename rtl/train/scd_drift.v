@@ -77,6 +77,8 @@ module scd_drift #(
   localparam [2:0] KIND_PROBE = 3'd5;
   localparam [3:0] EVERY = 4'hF;
 
+  localparam STATE_W = 4;
+
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_WAIT_OK = 4'd1;
   localparam [3:0] ST_PREA = 4'd2;
@@ -197,7 +199,9 @@ module scd_drift #(
   wire                       mnt_fire = mnt_valid_reg && m_mnt_ready;
 
   reg                        tap_valid_reg;
+  reg                        tap_rank_reg;
   reg [                 3:0] tap_lane_reg;
+  reg [                 3:0] tap_bit_reg;
   reg [                 2:0] tap_kind_reg;
   reg [                 7:0] tap_value_reg;
   wire                       tap_fire = tap_valid_reg && m_tap_ready;
@@ -282,29 +286,7 @@ module scd_drift #(
     end
   endtask
 
-  task tap_load;
-    input [3:0] lane;
-    input [2:0] kind;
-    input [7:0] value;
-    begin
-      if (!tap_valid_reg) begin
-        tap_valid_reg <= 1'b1;
-        tap_lane_reg  <= lane;
-        tap_kind_reg  <= kind;
-        tap_value_reg <= value;
-      end
-    end
-  endtask
-
-  task wait_then;
-    input [8:0] clocks;
-    input [3:0] next;
-    begin
-      wait_reg   <= clocks;
-      return_reg <= next;
-      state_reg  <= ST_WAIT;
-    end
-  endtask
+  `include "scd_train_tasks.vh"
 
   integer slot;
 
@@ -337,7 +319,9 @@ module scd_drift #(
       mnt_bg_reg      <= {`SCD_BG_W{1'b0}};
       mnt_ba_reg      <= {`SCD_BA_W{1'b0}};
       tap_valid_reg   <= 1'b0;
+      tap_rank_reg    <= 1'b0;
       tap_lane_reg    <= 4'd0;
+      tap_bit_reg     <= 4'd0;
       tap_kind_reg    <= 3'd0;
       tap_value_reg   <= 8'd0;
       for (slot = 0; slot < 2 * LANES; slot = slot + 1) begin
@@ -436,7 +420,7 @@ module scd_drift #(
               probe_dirty_reg <= 1'b1;
               wait_then({1'b0, settle}, ST_READ);
             end else begin
-              tap_load(EVERY, KIND_PROBE, {{2{offset_reg[5]}}, offset_reg});
+              tap_load(EVERY, EVERY, KIND_PROBE, {{2{offset_reg[5]}}, offset_reg});
             end
           end
 
@@ -503,7 +487,7 @@ module scd_drift #(
               probe_dirty_reg <= 1'b0;
               state_reg       <= mpr_on_reg ? ST_EXIT : ST_RELEASE;
             end else begin
-              tap_load(EVERY, KIND_PROBE, 8'd0);
+              tap_load(EVERY, EVERY, KIND_PROBE, 8'd0);
             end
           end
 
@@ -559,7 +543,7 @@ module scd_drift #(
                 end
               end
             end else begin
-              tap_load(lane_reg, KIND_RDOFS, ofs_moved);
+              tap_load(lane_reg, EVERY, KIND_RDOFS, ofs_moved);
             end
           end
 
@@ -621,9 +605,9 @@ module scd_drift #(
   assign m_mnt_addr  = mnt_addr_reg;
   assign m_mnt_tag   = {`SCD_TAG_W{1'b0}};
   assign m_tap_valid = tap_valid_reg;
-  assign m_tap_rank  = rank_reg;
+  assign m_tap_rank  = tap_rank_reg;
   assign m_tap_lane  = tap_lane_reg;
-  assign m_tap_bit   = EVERY;
+  assign m_tap_bit   = tap_bit_reg;
   assign m_tap_kind  = tap_kind_reg;
   assign m_tap_value = tap_value_reg;
   assign drift_busy  = busy_reg;

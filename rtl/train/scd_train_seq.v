@@ -123,6 +123,8 @@ module scd_train_seq #(
   localparam [1:0] FIELD_VREF = 2'd3;
 
 
+  localparam STATE_W = 5;
+
   localparam [4:0] ST_IDLE = 5'd0;
   localparam [4:0] ST_CLEAR = 5'd1;
   localparam [4:0] ST_NEXT = 5'd2;
@@ -342,32 +344,7 @@ module scd_train_seq #(
     end
   endtask
 
-  task tap_load;
-    input [3:0] lane;
-    input [3:0] bit_index;
-    input [2:0] kind;
-    input [7:0] value;
-    begin
-      if (!tap_valid_reg) begin
-        tap_valid_reg <= 1'b1;
-        tap_rank_reg  <= rank_reg;
-        tap_lane_reg  <= lane;
-        tap_bit_reg   <= bit_index;
-        tap_kind_reg  <= kind;
-        tap_value_reg <= value;
-      end
-    end
-  endtask
-
-  task wait_then;
-    input [8:0] clocks;
-    input [4:0] next;
-    begin
-      wait_reg   <= clocks;
-      return_reg <= next;
-      state_reg  <= ST_WAIT;
-    end
-  endtask
+  `include "scd_train_tasks.vh"
 
   task step_advance;
     begin
