@@ -423,6 +423,9 @@
     u_apb.write(`SCD_REG_CTRL, 32'h0);
     poll_status(2, 1'b0, 400, "self-refresh exit");
     poll_status(3, 1'b0, 400, "self-refresh exit");
+    // no request was open during the self-refresh hold, so the progress
+    // watchdog starts again with the traffic after the exit
+    env.last_progress = env.cycle;
     run_random(30, 50, 3, 1, 0, 0);
     drain();
     expect_int(`SCD_INT_PAR_REPLAY, 1'b1, "parity replay after the SRE");
