@@ -7,7 +7,7 @@ JOBS    ?= $(shell nproc)
 
 export BUILD JOBS
 
-.PHONY: all lint elab test test-unit test-top mutants model clean
+.PHONY: all lint elab test test-unit test-top mutants formal model clean
 
 all: lint elab test
 
@@ -38,6 +38,10 @@ test-top:
 # Deliberate one-line faults, each run on a copy against its unit test
 mutants:
 	@bash dv/mutants/run.sh
+
+# SymbiYosys proofs at small size
+formal:
+	@bash dv/formal/run.sh
 
 -include model/model.mk
 -include syn/synth.mk

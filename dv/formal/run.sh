@@ -1,0 +1,35 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : run every SymbiYosys task of dv/formal
+# ============================================================================
+# A task passes only when SymbiYosys reports PASS; an error, an unknown
+# result or a missing tool is a failure.
+set -uo pipefail
+cd "$(dirname "$0")"
+out=$(realpath -m "../../${BUILD:-build}/formal")
+mkdir -p "$out"
+command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
+
+# every task in parallel
+names=()
+for file in *.sby; do
+  proof=${file%.sby}
+  for task in $(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$file"); do
+    name=${proof}_$task
+    names+=("$name")
+    sby -f -d "$out/$name" "$file" "$task" >"$out/$name.log" 2>&1 &
+  done
+done
+wait
+
+fail=0
+for name in "${names[@]}"; do
+  if grep -q "DONE (PASS" "$out/$name.log"; then
+    echo "PASS formal/$name"
+  else
+    echo "FAIL formal/$name (see $out/$name.log)"
+    fail=1
+  fi
+done
+[ ${#names[@]} -gt 0 ] || { echo "formal: no task found"; exit 1; }
+exit $fail
