@@ -212,6 +212,8 @@
       // traffic over the trained channel: every sample inside the eyes
       eye.data_samples = 0;
       eye.data_misses  = 0;
+      // no request was open during training, so the progress watchdog starts here
+      env.last_progress = env.cycle;
       run_random(60, 50, 3, 1, 0, 10);
       drain();
       settle(64);
@@ -271,11 +273,15 @@
     // lane 6 has no read eye
     eye.dead_read[0][6] = 1;
 
-    u_apb.write(`SCD_REG_INT_ENABLE, 32'h1 << `SCD_INT_TRAIN_FAIL);
     eye.tap_log.delete();
     eye.tap_log_en = 1;
     bring_up_trained(1, 4'h7, 32'h023F0427);
     eye.tap_log_en = 0;
+
+    // INT_ENABLE is cleared by the reset of the bring-up, so it is set here
+    if (irq) env.error("irq high after training with every interrupt enable clear");
+    u_apb.write(`SCD_REG_INT_ENABLE, 32'h1 << `SCD_INT_TRAIN_FAIL);
+    wait_clocks(2);
 
     sweeps = 0;
     foreach (eye.tap_log[i])
@@ -471,6 +477,8 @@
       mpr_before = dram.n_mpr_rd[0];
       wait_clocks(20 * 64 + 4000);
       if (dram.n_mpr_rd[0] == mpr_before) env.error("drift did not measure again after self-refresh exit");
+      // no request was open since the last drain, so the progress watchdog starts here
+      env.last_progress = env.cycle;
       run_random(40, 50, 3, 0, 0, 10);
       drain();
     end
@@ -647,16 +655,19 @@
       u_apb.read(`SCD_REG_STATUS, st);
       if (!st[`SCD_STAT_APPLY_BUSY] && !irq)
         env.error("APPLY under traffic completed without waiting for a safe point");
-      // irq follows APPLY_DONE, which the load sets one or two clocks earlier
+      // irq is seen in the clock after the load. A command placed by the
+      // bank unit reaches the DFI two clocks later, so the four safe clocks
+      // up to the load show on the DFI from t_irq - 2 to t_irq + 1.
       while (!irq) @(posedge clk);
       t_irq = env.cycle;
+      wait_clocks(2);
       foreach (dfi_cmd_clocks[i])
-        if (dfi_cmd_clocks[i] >= t_irq - 4 && dfi_cmd_clocks[i] <= t_irq - 3)
-          env.error($sformatf("apply loaded near clock %0d with a DRAM command on the DFI at clock %0d", t_irq - 2,
+        if (dfi_cmd_clocks[i] >= t_irq - 2 && dfi_cmd_clocks[i] <= t_irq + 1)
+          env.error($sformatf("apply loaded at clock %0d with a DRAM command on the DFI at clock %0d", t_irq - 1,
                               dfi_cmd_clocks[i]));
       foreach (dfi_data_clocks[i])
-        if (dfi_data_clocks[i] >= t_irq - 4 && dfi_data_clocks[i] <= t_irq - 3)
-          env.error($sformatf("apply loaded near clock %0d with data on the DFI at clock %0d", t_irq - 2,
+        if (dfi_data_clocks[i] >= t_irq - 2 && dfi_data_clocks[i] <= t_irq + 1)
+          env.error($sformatf("apply loaded at clock %0d with data on the DFI at clock %0d", t_irq - 1,
                               dfi_data_clocks[i]));
       wait_apply_done(100);
 
@@ -681,7 +692,7 @@
   // enabled (irq high) and cleared by writing 1 (irq low). REPLAY_LIMIT,
   // ALERT_STUCK and RD_FATAL need repeated device failures that the
   // testbench cannot raise on purpose, so they are not covered here.
-  task automatic check_int_source(input int source, input string what);
+  task automatic check_int_source(input int source, input string what, input bit [31:0] keep = '0);
     bit [31:0] v;
     u_apb.read(`SCD_REG_INT_STATUS, v);
     if (!v[source]) env.error($sformatf("%s did not set INT_STATUS bit %0d (INT_STATUS 0x%08h)", what, source, v));
@@ -697,7 +708,8 @@
     if (v[source]) env.error($sformatf("%s still set after writing 1 to INT_STATUS bit %0d", what, source));
     if (irq) env.error($sformatf("irq still high after clearing %s", what));
     u_apb.write(`SCD_REG_INT_ENABLE, 32'h0);
-    clear_interrupts();
+    u_apb.write(`SCD_REG_INT_STATUS, ~keep);
+    wait_clocks(2);
     env.note($sformatf("interrupt %s raised, masked and cleared", what));
   endtask
 
@@ -716,7 +728,8 @@
     bring_up_trained(1, 4'h1, 32'h023F0407);
     eye.enable = 0;
     expect_reg(fail_addr(0, STEP_WLVL), 32'h7 << 9, FAIL_NONE << 9, "write leveling failure of lane 3");
-    check_int_source(`SCD_INT_INIT_DONE, "INIT_DONE");
+    // both boot events are pending together, so the first check keeps the other
+    check_int_source(`SCD_INT_INIT_DONE, "INIT_DONE", 32'h1 << `SCD_INT_TRAIN_FAIL);
     check_int_source(`SCD_INT_TRAIN_FAIL, "training failure");
 
     mrs_cmd(0, 3, env.cfg.mr[0][3], 1'b0);
