@@ -234,7 +234,51 @@ The cases below have no top-level test yet.
   leaves out REPLAY_LIMIT, ALERT_STUCK and RD_FATAL, and of these
   ``alert_stuck`` raises ALERT_STUCK and ``rd_persistent`` raises RD_FATAL.
 
-6 Mutants
+6 Formal Proofs
+===============
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``. Each proof is
+bounded: it shows that no trace of the stated depth from reset breaks the
+property. The proofs are listed below.
+
+===========  ========  ====================  =========  ===========================
+Proof        Design    Size                  Depth      Property
+===========  ========  ====================  =========  ===========================
+bank_timing  scd_bank  one rank, four bank   10 clocks  no command on the slot bus
+                       groups of two banks   (40 CK)    breaks a rule of the
+                                                        interface specification,
+                                                        section 7.1
+===========  ========  ====================  =========  ===========================
+
+The rules are kept in ``dv/sva/scd_bank_rules.sv``, written from the DDR4
+timing definitions and not from the bank unit. The same module is bound to
+every ``scd_bank`` instance in simulation (``scd_bank_rules_checker``), so
+the bank unit testbench and every top-level test assert the same property
+concurrently. The proof follows one bank that the solver picks, together
+with its bank group and rank, because a rule broken at any bank is then
+broken at the picked one.
+
+The proof runs twice, with two fixed timing profiles of small values chosen
+so that rules which could be mistaken for each other differ. With free
+timing values the solver had not finished depth 8 after ten minutes. Write
+CRC, DM and gear-down are free and held constant. The environment follows
+the unit interfaces: column and precharge candidates go to open banks,
+activates to closed banks and never two to one bank, maintenance requests
+are held until ready, the refresh source enters and leaves power-down and
+self-refresh only from the matching state, and the training and drift
+sources stay idle. MRS commands carry an all-zero opcode, so no rank enters
+MPR, PDA, write-leveling or VREFDQ training mode in the proof.
+
+A copy of the bank unit with tRCD loaded one CK short fails the proof at
+depth 8. This check was run once by hand and is not part of
+``make formal``.
+
+The other three properties of the statement of work (every request
+completes exactly once and in order per address, every request issues
+within its age bound, and a replayed write lands exactly once with no stale
+read) have no proof yet, as ``dv/known_issues.txt`` lists.
+
+7 Mutants
 =========
 
 ``dv/mutants/mutants.tsv`` holds the deliberate test bugs: one-line faults
