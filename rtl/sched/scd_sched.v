@@ -214,14 +214,14 @@ module scd_sched #(
   reg  [`SCD_ROW_W-1:0] act_row_reg;
   reg  [    BANK_W-1:0] act_bank_reg;
 
-  reg                   pre_valid_reg;
-  reg  [    BANK_W-1:0] pre_bank_reg;
+  wire                  pre_shown;
+  wire [    BANK_W-1:0] pre_shown_bank;
 
   reg                   fwd_valid_reg;
   reg  [`SCD_IDX_W-1:0] fwd_rd_reg;
   reg  [`SCD_IDX_W-1:0] fwd_wr_reg;
 
-  wire                  pre_rank_field = (RANKS > 1) ? pre_bank_reg[BANK_W-1] : 1'b0;
+  wire                  pre_rank_field = (RANKS > 1) ? pre_shown_bank[BANK_W-1] : 1'b0;
 
   // A candidate is withdrawn in the clock its rank becomes held, and while
   // the error unit freezes placement or holds reads.
@@ -242,10 +242,10 @@ module scd_sched #(
   assign m_act_ba    = act_ba_reg;
   assign m_act_row   = act_row_reg;
 
-  assign m_pre_valid = pre_valid_reg & ~rank_hold[pre_rank_field] & ~err_freeze;
+  assign m_pre_valid = pre_shown & ~rank_hold[pre_rank_field] & ~err_freeze;
   assign m_pre_rank  = pre_rank_field;
-  assign m_pre_bg    = pre_bank_reg[BA_BITS+:`SCD_BG_W];
-  assign m_pre_ba    = {{(`SCD_BA_W - BA_BITS) {1'b0}}, pre_bank_reg[BA_BITS-1:0]};
+  assign m_pre_bg    = pre_shown_bank[BA_BITS+:`SCD_BG_W];
+  assign m_pre_ba    = {{(`SCD_BA_W - BA_BITS) {1'b0}}, pre_shown_bank[BA_BITS-1:0]};
 
   assign fwd_valid    = fwd_valid_reg;
   assign fwd_rd_entry = fwd_rd_reg;
@@ -307,7 +307,7 @@ module scd_sched #(
     end
   end
 
-  wire [BANKS-1:0] pre_clear = pre_fire ? bank_one_hot(pre_bank_reg) : {BANKS{1'b0}};
+  wire [BANKS-1:0] pre_clear = pre_fire ? bank_one_hot(pre_shown_bank) : {BANKS{1'b0}};
   wire [BANKS-1:0] ap_clear = (cas_fire & cas_ap_reg) ? bank_one_hot(cas_bank_reg) : {BANKS{1'b0}};
   wire [BANKS-1:0] bank_clear = slot_clear | pre_clear | ap_clear;
 
@@ -337,7 +337,7 @@ module scd_sched #(
 
       wire shown_cas_bank = cas_valid_reg & (cas_bank_reg == BANK_ID);
       wire shown_act_bank = act_valid_reg & (act_bank_reg == BANK_ID);
-      wire shown_pre_bank = pre_valid_reg & (pre_bank_reg == BANK_ID);
+      wire shown_pre_bank = pre_shown & (pre_shown_bank == BANK_ID);
       wire shown_cas_group = cas_valid_reg & (cas_group_reg == GROUP_ID);
       wire shown_act_group = act_valid_reg & (act_group_reg == GROUP_ID);
       wire cas_block = shown_cas_group | shown_pre_bank | shown_act_bank |
@@ -718,11 +718,7 @@ module scd_sched #(
   // Auto-precharge when the picked hit is the last one and a miss waits.
   assign ap_bank = ~hit_two & miss_any;
 
-  // A late miss reserves its bank: younger hits stop and the bank may be
-  // precharged even with hits pending, unless a late hit still needs it.
-  assign pre_entry_ok = pre_bank_base &
-      (~hit_any | (reserved_reg & (~late_hit_any | reserve_expired)));
-
+  // A late miss reserves its bank, and younger hits stop.
   always @(posedge clk) begin
     if (!rst_n) reserved_reg <= {BANKS{1'b0}};
     else reserved_reg <= late_miss_any;
@@ -773,23 +769,6 @@ module scd_sched #(
       end
     end
   endgenerate
-
-  wire [ BANKS-1:0] timeout_req = pre_bank_base & ~hit_any & ~miss_any & page_expired;
-  wire              timeout_found;
-  /* verilator lint_off UNUSEDSIGNAL */  // only one idle page is closed per clock
-  wire              timeout_two;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [BANK_W-1:0] timeout_bank;
-
-  scd_sched_first #(
-      .WIDTH  (BANKS),
-      .INDEX_W(BANK_W)
-  ) u_timeout (
-      .flag (timeout_req),
-      .any  (timeout_found),
-      .two  (timeout_two),
-      .index(timeout_bank)
-  );
 
   // ==========================================================================
   // Bus direction
@@ -1015,24 +994,33 @@ module scd_sched #(
   // ==========================================================================
   // Precharge pick: conflicts first, then idle pages
   // ==========================================================================
-  // The precharge never goes to the bank of the column command picked in
-  // the same clock, a bypassed read included.
-  wire pre_take_wq = wq_pre_found & (~rq_pre_found | (wq_pre_level > rq_pre_level) |
-                                     ((wq_pre_level == rq_pre_level) & write_mode_reg));
-  wire [BANK_W-1:0] pre_next_bank = pre_take_wq ? wq_pre_bank :
-      rq_pre_found ? rq_pre_bank : timeout_bank;
-  wire pre_next_valid = (rq_pre_found | wq_pre_found | timeout_found) &
-      ~(cas_next_valid & (cas_next_bank == pre_next_bank));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pre_valid_reg <= 1'b0;
-      pre_bank_reg  <= {BANK_W{1'b0}};
-    end else begin
-      pre_valid_reg <= pre_next_valid & ~pick_drop;
-      pre_bank_reg  <= pre_next_bank;
-    end
-  end
+  scd_sched_pre_pick #(
+      .BANKS (BANKS),
+      .BANK_W(BANK_W)
+  ) u_pre (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bank_base      (pre_bank_base),
+      .hit_any        (hit_any),
+      .late_hit_any   (late_hit_any),
+      .miss_any       (miss_any),
+      .reserved       (reserved_reg),
+      .reserve_expired(reserve_expired),
+      .page_expired   (page_expired),
+      .entry_ok       (pre_entry_ok),
+      .rq_found       (rq_pre_found),
+      .rq_level       (rq_pre_level),
+      .rq_bank        (rq_pre_bank),
+      .wq_found       (wq_pre_found),
+      .wq_level       (wq_pre_level),
+      .wq_bank        (wq_pre_bank),
+      .write_mode     (write_mode_reg),
+      .pick_drop      (pick_drop),
+      .cas_valid      (cas_valid_reg),
+      .cas_bank       (cas_bank_reg),
+      .pre_valid      (pre_shown),
+      .pre_bank       (pre_shown_bank)
+  );
 
   // ==========================================================================
   // Forward request, held until taken

@@ -3,6 +3,7 @@ rtl/sched/scd_sched_age.v
 rtl/sched/scd_sched_pick.v
 rtl/sched/scd_sched_queue_pick.v
 rtl/sched/scd_sched_first.v
+rtl/sched/scd_sched_pre_pick.v
 rtl/sched/scd_sched_bank_sum.v
 rtl/sched/scd_sched_level.v
 rtl/sched/scd_sched_count.v
