@@ -181,8 +181,7 @@ module scd_bank_place #(
       src_pda = mnt_tag[s*`SCD_TAG_W+`SCD_TAG_PDA];
       src_bank[s] =
           bank_index(src_rank, mnt_bg[s*`SCD_BG_W+:`SCD_BG_W], mnt_ba[s*`SCD_BA_W+:`SCD_BA_W]);
-      src_local =
-          bank_index(1'b0, mnt_bg[s*`SCD_BG_W+:`SCD_BG_W], mnt_ba[s*`SCD_BA_W+:`SCD_BA_W]);
+      src_local = bank_index(1'b0, mnt_bg[s*`SCD_BG_W+:`SCD_BG_W], mnt_ba[s*`SCD_BA_W+:`SCD_BA_W]);
 
       // command class
       is_act = (src_cmd == `SCD_CMD_ACT);

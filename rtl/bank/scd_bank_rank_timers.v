@@ -111,14 +111,14 @@ module scd_bank_rank_timers #(
   // ==========================================================================
   // Updates
   // ==========================================================================
-  wire           a_hit = a_placed & (a_rank == RB);
-  wire           c_hit = c_placed & (c_rank == RB);
-  wire           m_hit = m_placed & (m_rank == RB);
-  wire           c_other = c_placed & (c_rank != RB);
-  wire           m_other = m_placed & (m_rank != RB);
+  wire              a_hit = a_placed & (a_rank == RB);
+  wire              c_hit = c_placed & (c_rank == RB);
+  wire              m_hit = m_placed & (m_rank == RB);
+  wire              c_other = c_placed & (c_rank != RB);
+  wire              m_other = m_placed & (m_rank != RB);
 
-  wire [R_N-1:0] a_upd;
-  wire [R_N-1:0] b_upd;
+  wire [   R_N-1:0] a_upd;
+  wire [   R_N-1:0] b_upd;
   wire [R_N*NP-1:0] t_mask;
   /* verilator lint_off UNUSEDSIGNAL */  // MRS and power timers have no scheduler hint
   wire [R_N*NP-1:0] t_hint;
@@ -240,8 +240,7 @@ module scd_bank_rank_timers #(
   assign wr_mask = t_mask[R_WW*NP+:NP] & t_mask[R_W2W*NP+:NP] & rtw_mask & any_mask & mod_mask;
   assign pre_mask = any_mask & mod_mask;
   assign mrs_mask = any_mask & t_mask[R_MRD*NP+:NP];
-  assign pde_mask = any_mask & mod_mask & ckep_mask & t_mask[R_RDPD*NP+:NP]
-      & t_mask[R_WRPD*NP+:NP];
+  assign pde_mask = any_mask & mod_mask & ckep_mask & t_mask[R_RDPD*NP+:NP] & t_mask[R_WRPD*NP+:NP];
   assign cke_mask = ckep_mask;
   assign bus_wr_mask = t_mask[R_WW*NP+:NP] & t_mask[R_W2W*NP+:NP] & rtw_mask;
 

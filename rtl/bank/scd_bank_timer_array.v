@@ -12,16 +12,16 @@ module scd_bank_timer_array #(
     parameter A_SRC  = {COUNT{`SCD_BSRC_IDLE}},
     parameter B_SRC  = {COUNT{`SCD_BSRC_IDLE}}
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
+    input  wire                               clk,
+    input  wire                               rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // each array reads only its own sources
-    input  wire [            `SCD_BSRC_N*16-1:0] src_rem,
+    input  wire [         `SCD_BSRC_N*16-1:0] src_rem,
     input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                     COUNT-1:0] a_upd,
-    input  wire [                     COUNT-1:0] b_upd,
-    output wire [         COUNT*`SCD_PHASES-1:0] mask,
-    output wire [         COUNT*`SCD_PHASES-1:0] hint
+    input  wire [                  COUNT-1:0] a_upd,
+    input  wire [                  COUNT-1:0] b_upd,
+    output wire [      COUNT*`SCD_PHASES-1:0] mask,
+    output wire [      COUNT*`SCD_PHASES-1:0] hint
 );
 
   localparam NP = `SCD_PHASES;

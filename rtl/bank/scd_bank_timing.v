@@ -98,48 +98,48 @@ module scd_bank_timing #(
   // ==========================================================================
   // Placed commands
   // ==========================================================================
-  wire               a_placed = |a_phase;
-  wire               p_placed = |p_phase;
-  wire               c_placed = |c_phase;
-  wire               m_placed = |m_phase;
+  wire a_placed = |a_phase;
+  wire p_placed = |p_phase;
+  wire c_placed = |c_phase;
+  wire m_placed = |m_phase;
 
-  wire               m_act = m_placed & (m_cmd == `SCD_CMD_ACT);
-  wire               m_rd = m_placed & ((m_cmd == `SCD_CMD_RD) | (m_cmd == `SCD_CMD_RDA));
-  wire               m_wr = m_placed & ((m_cmd == `SCD_CMD_WR) | (m_cmd == `SCD_CMD_WRA));
-  wire               m_ap = m_placed & ((m_cmd == `SCD_CMD_RDA) | (m_cmd == `SCD_CMD_WRA));
-  wire               m_pre = m_placed & (m_cmd == `SCD_CMD_PRE);
-  wire               m_prea = m_placed & (m_cmd == `SCD_CMD_PREA);
-  wire               m_ref = m_placed & (m_cmd == `SCD_CMD_REF);
-  wire               m_mrs = m_placed & (m_cmd == `SCD_CMD_MRS);
-  wire               m_zqcl = m_placed & (m_cmd == `SCD_CMD_ZQCL);
-  wire               m_zqcs = m_placed & (m_cmd == `SCD_CMD_ZQCS);
-  wire               m_sre = m_placed & (m_cmd == `SCD_CMD_SRE);
-  wire               m_srx = m_placed & (m_cmd == `SCD_CMD_SRX);
-  wire               m_pde = m_placed & (m_cmd == `SCD_CMD_PDE);
-  wire               m_pdx = m_placed & (m_cmd == `SCD_CMD_PDX);
-  wire               m_bus_wr = m_wr | (m_mrs & m_pda);
+  wire m_act = m_placed & (m_cmd == `SCD_CMD_ACT);
+  wire m_rd = m_placed & ((m_cmd == `SCD_CMD_RD) | (m_cmd == `SCD_CMD_RDA));
+  wire m_wr = m_placed & ((m_cmd == `SCD_CMD_WR) | (m_cmd == `SCD_CMD_WRA));
+  wire m_ap = m_placed & ((m_cmd == `SCD_CMD_RDA) | (m_cmd == `SCD_CMD_WRA));
+  wire m_pre = m_placed & (m_cmd == `SCD_CMD_PRE);
+  wire m_prea = m_placed & (m_cmd == `SCD_CMD_PREA);
+  wire m_ref = m_placed & (m_cmd == `SCD_CMD_REF);
+  wire m_mrs = m_placed & (m_cmd == `SCD_CMD_MRS);
+  wire m_zqcl = m_placed & (m_cmd == `SCD_CMD_ZQCL);
+  wire m_zqcs = m_placed & (m_cmd == `SCD_CMD_ZQCS);
+  wire m_sre = m_placed & (m_cmd == `SCD_CMD_SRE);
+  wire m_srx = m_placed & (m_cmd == `SCD_CMD_SRX);
+  wire m_pde = m_placed & (m_cmd == `SCD_CMD_PDE);
+  wire m_pdx = m_placed & (m_cmd == `SCD_CMD_PDX);
+  wire m_bus_wr = m_wr | (m_mrs & m_pda);
 
-  wire               c_rd = c_placed & ~c_write;
-  wire               c_wr = c_placed & c_write;
+  wire c_rd = c_placed & ~c_write;
+  wire c_wr = c_placed & c_write;
 
-  wire [  BANKS-1:0] one_bank = {{(BANKS - 1) {1'b0}}, 1'b1};
-  wire [ GROUPS-1:0] one_group = {{(GROUPS - 1) {1'b0}}, 1'b1};
+  wire [BANKS-1:0] one_bank = {{(BANKS - 1) {1'b0}}, 1'b1};
+  wire [GROUPS-1:0] one_group = {{(GROUPS - 1) {1'b0}}, 1'b1};
   wire [GROUP_W-1:0] a_group = a_bank[BANK_W-1:GROUP_SHIFT];
   wire [GROUP_W-1:0] c_group = c_bank[BANK_W-1:GROUP_SHIFT];
   wire [GROUP_W-1:0] m_group = m_bank[BANK_W-1:GROUP_SHIFT];
 
-  wire [  BANKS-1:0] a_bank_hit = a_placed ? (one_bank << a_bank) : {BANKS{1'b0}};
-  wire [  BANKS-1:0] p_bank_hit = p_placed ? (one_bank << p_bank) : {BANKS{1'b0}};
-  wire [  BANKS-1:0] c_bank_hit = c_placed ? (one_bank << c_bank) : {BANKS{1'b0}};
-  wire [  BANKS-1:0] m_bank_hit = m_placed ? (one_bank << m_bank) : {BANKS{1'b0}};
-  wire [ GROUPS-1:0] a_group_hit = a_placed ? (one_group << a_group) : {GROUPS{1'b0}};
-  wire [ GROUPS-1:0] c_group_hit = c_placed ? (one_group << c_group) : {GROUPS{1'b0}};
-  wire [ GROUPS-1:0] m_group_hit = m_placed ? (one_group << m_group) : {GROUPS{1'b0}};
+  wire [BANKS-1:0] a_bank_hit = a_placed ? (one_bank << a_bank) : {BANKS{1'b0}};
+  wire [BANKS-1:0] p_bank_hit = p_placed ? (one_bank << p_bank) : {BANKS{1'b0}};
+  wire [BANKS-1:0] c_bank_hit = c_placed ? (one_bank << c_bank) : {BANKS{1'b0}};
+  wire [BANKS-1:0] m_bank_hit = m_placed ? (one_bank << m_bank) : {BANKS{1'b0}};
+  wire [GROUPS-1:0] a_group_hit = a_placed ? (one_group << a_group) : {GROUPS{1'b0}};
+  wire [GROUPS-1:0] c_group_hit = c_placed ? (one_group << c_group) : {GROUPS{1'b0}};
+  wire [GROUPS-1:0] m_group_hit = m_placed ? (one_group << m_group) : {GROUPS{1'b0}};
 
   // ==========================================================================
   // Load values
   // ==========================================================================
-  wire [         `SCD_BSRC_N*16-1:0] src_rem;
+  wire [`SCD_BSRC_N*16-1:0] src_rem;
   wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask;
 
   scd_bank_lanes u_lanes (

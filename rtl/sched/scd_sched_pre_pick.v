@@ -70,8 +70,7 @@ module scd_sched_pre_pick #(
 
   // A late miss reserves its bank: it may be precharged even with hits
   // pending, unless a late hit still needs it.
-  assign entry_ok = bank_base & (~hit_any_reg | (reserved & (~late_hit_any_reg |
-      reserve_expired)));
+  assign entry_ok = bank_base & (~hit_any_reg | (reserved & (~late_hit_any_reg | reserve_expired)));
 
   // ==========================================================================
   // Idle pages
