@@ -57,6 +57,9 @@ module scd_sched_checker #(
     input logic                  rb_rd_en,
     input logic                  rb_rd_all,
     input logic [`SCD_TIME_W-1:0] rb_rd_since,
+    input logic                  rb_rd_count,
+    input logic                  rb_fail_valid,
+    input logic [`SCD_TAG_W-1:0] rb_fail_tag,
     input logic                  rd_fail_valid,
     input logic [`SCD_TAG_W-1:0] rd_fail_tag,
     input logic [RD_ENTRIES-1:0] rd_failed,
@@ -232,6 +235,36 @@ module scd_sched_checker #(
                          !wr_reported[rd_fail_tag[`SCD_IDX_W-1:0]] :
                          rd_failed[rd_fail_tag[`SCD_IDX_W-1:0]] &&
                          !rd_reported[rd_fail_tag[`SCD_IDX_W-1:0]]));
+
+  // only the read named by a counting rollback can fail
+  logic [RD_ENTRIES-1:0] rd_failed_q;
+  logic [WR_ENTRIES-1:0] wr_failed_q;
+  logic [RD_ENTRIES-1:0] rd_charge_q;
+  logic [WR_ENTRIES-1:0] wr_charge_q;
+  wire charge = rb_valid && rb_rd_en && rb_rd_count && rb_fail_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_failed_q <= '0;
+      wr_failed_q <= '0;
+      rd_charge_q <= '0;
+      wr_charge_q <= '0;
+    end else begin
+      rd_failed_q <= rd_failed;
+      wr_failed_q <= wr_failed;
+      rd_charge_q <= '0;
+      wr_charge_q <= '0;
+      if (charge && !rb_fail_tag[`SCD_TAG_WRQ])
+        rd_charge_q[rb_fail_tag[`SCD_IDX_W-1:0]] <= 1'b1;
+      if (charge && rb_fail_tag[`SCD_TAG_WRQ])
+        wr_charge_q[rb_fail_tag[`SCD_IDX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  a_fail_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((rd_failed & ~rd_failed_q & ~rd_charge_q) == '0) &&
+      ((wr_failed & ~wr_failed_q & ~wr_charge_q) == '0));
 
   // one merge credit for each write entry whose merge read is out
   a_merge_credit :

@@ -96,6 +96,7 @@ module scd_datapath #(
     output wire [    `SCD_RDF_W-1:0] rd_fault_kind,
     output wire                      rd_fault_rank,
     output wire [    `SCD_TAG_W-1:0] rd_fault_tag,
+    output wire [    `SCD_SRC_W-1:0] rd_fault_src,
     output wire                      rd_inflight,
 
     // Training and drift data
@@ -254,6 +255,7 @@ module scd_datapath #(
       .rd_fault_kind    (rd_fault_kind),
       .rd_fault_rank    (rd_fault_rank),
       .rd_fault_tag     (rd_fault_tag),
+      .rd_fault_src     (rd_fault_src),
       .rd_timing_err    (rd_timing_err),
       .rd_inflight      (rd_inflight)
   );

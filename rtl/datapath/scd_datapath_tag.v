@@ -74,6 +74,7 @@ module scd_datapath_tag #(
     output reg [ `SCD_RDF_W-1:0] rd_fault_kind,
     output reg                   rd_fault_rank,
     output reg [ `SCD_TAG_W-1:0] rd_fault_tag,
+    output reg [ `SCD_SRC_W-1:0] rd_fault_src,
     output wire                  rd_timing_err,
     output wire                  rd_inflight
 );
@@ -334,12 +335,14 @@ module scd_datapath_tag #(
   reg                   sel_discard;
   reg                   sel_rank;
   reg  [`SCD_TAG_W-1:0] sel_tag;
+  reg  [`SCD_SRC_W-1:0] sel_src;
   reg                   complete;
   reg                   complete_discard;
   reg  [           1:0] complete_phase;
   reg  [`SCD_RDF_W-1:0] fault_kind;
   reg                   fault_rank;
   reg  [`SCD_TAG_W-1:0] fault_tag;
+  reg  [`SCD_SRC_W-1:0] fault_src;
   reg                   end_fault;
   reg  [`SCD_RDF_W-1:0] end_kind;
 
@@ -348,6 +351,7 @@ module scd_datapath_tag #(
   reg                   spill_reg;
   reg                   spill_rank_reg;
   reg  [`SCD_TAG_W-1:0] spill_tag_reg;
+  reg  [`SCD_SRC_W-1:0] spill_src_reg;
 
   always @(*) begin
     sel              = SEL_HEAD;
@@ -360,6 +364,7 @@ module scd_datapath_tag #(
     fault_kind       = `SCD_RDF_MISSING;
     fault_rank       = 1'b0;
     fault_tag        = {`SCD_TAG_W{1'b0}};
+    fault_src        = `SCD_SRC_SCHED;
     word_ck          = {CK_W{1'b0}};
     sel_exists       = 1'b0;
     sel_first        = {CK_W{1'b0}};
@@ -367,6 +372,7 @@ module scd_datapath_tag #(
     sel_discard      = 1'b0;
     sel_rank         = 1'b0;
     sel_tag          = {`SCD_TAG_W{1'b0}};
+    sel_src          = `SCD_SRC_SCHED;
     end_fault        = 1'b0;
     end_kind         = `SCD_RDF_MISSING;
 
@@ -375,6 +381,7 @@ module scd_datapath_tag #(
       fault_kind = `SCD_RDF_LATE;
       fault_rank = spill_rank_reg;
       fault_tag  = spill_tag_reg;
+      fault_src  = spill_src_reg;
     end
 
     for (phase = 0; phase < PHASES; phase = phase + 1) begin
@@ -388,6 +395,7 @@ module scd_datapath_tag #(
           fault_kind = (count != 3'd0) ? `SCD_RDF_GAP : `SCD_RDF_MISSING;
           fault_rank = rec_rank_reg[head_index];
           fault_tag  = rec_tag_mem[head_index];
+          fault_src  = rec_src_mem[head_index];
         end
         sel   = SEL_NEXT;
         count = 3'd0;
@@ -402,6 +410,7 @@ module scd_datapath_tag #(
           sel_discard = head_discard;
           sel_rank    = rec_rank_reg[head_index];
           sel_tag     = rec_tag_mem[head_index];
+          sel_src     = rec_src_mem[head_index];
         end
         SEL_NEXT: begin
           sel_exists  = next_exists;
@@ -410,6 +419,7 @@ module scd_datapath_tag #(
           sel_discard = next_discard;
           sel_rank    = rec_rank_reg[next_index];
           sel_tag     = rec_tag_mem[next_index];
+          sel_src     = rec_src_mem[next_index];
         end
         default: begin
           sel_exists  = 1'b0;
@@ -427,6 +437,7 @@ module scd_datapath_tag #(
           fault_kind = `SCD_RDF_SPURIOUS;
           fault_rank = 1'b0;
           fault_tag  = {`SCD_TAG_W{1'b0}};
+          fault_src  = `SCD_SRC_SCHED;
         end
       end else if (count != 3'd0) begin
         if (s_rword_valid[phase]) begin
@@ -449,6 +460,7 @@ module scd_datapath_tag #(
           fault_kind = `SCD_RDF_LATE;
           fault_rank = sel_rank;
           fault_tag  = sel_tag;
+          fault_src  = sel_src;
         end
       end else if (s_rword_valid[phase]) begin
         count = 3'd1;
@@ -463,6 +475,7 @@ module scd_datapath_tag #(
           fault_kind = end_kind;
           fault_rank = sel_rank;
           fault_tag  = sel_tag;
+          fault_src  = sel_src;
         end
         sel   = sel + 1'b1;
         count = 3'd0;
@@ -599,9 +612,11 @@ module scd_datapath_tag #(
     if (queue_overflow) begin
       spill_rank_reg <= rec_rank_reg[head_index];
       spill_tag_reg  <= rec_tag_mem[head_index];
+      spill_src_reg  <= rec_src_mem[head_index];
     end else if (tag_overflow) begin
       spill_rank_reg <= issue_rank_reg;
       spill_tag_reg  <= issue_tag_reg;
+      spill_src_reg  <= issue_src_reg;
     end
     if (issue_valid_reg) begin
       rec_first_mem[tail_index] <= issue_first_reg;
@@ -658,12 +673,14 @@ module scd_datapath_tag #(
       rd_fault_kind  <= `SCD_RDF_MISSING;
       rd_fault_rank  <= 1'b0;
       rd_fault_tag   <= {`SCD_TAG_W{1'b0}};
+      rd_fault_src   <= `SCD_SRC_SCHED;
     end else begin
       rd_fault_valid <= fault_now;
       if (fault_now) begin
         rd_fault_kind <= fault_kind;
         rd_fault_rank <= fault_rank;
         rd_fault_tag  <= fault_tag;
+        rd_fault_src  <= fault_src;
       end
     end
   end

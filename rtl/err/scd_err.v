@@ -74,6 +74,7 @@ module scd_err #(
     input  wire [`SCD_RDF_W-1:0]                rd_fault_kind,
     input  wire                                 rd_fault_rank,
     input  wire [`SCD_TAG_W-1:0]                rd_fault_tag,
+    input  wire [`SCD_SRC_W-1:0]                rd_fault_src,
     input  wire                                 rd_inflight,
     input  wire                                 rd_fail_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // failed reads are counted, not logged by tag
@@ -419,6 +420,7 @@ module scd_err #(
       .rd_fault_valid (rd_fault_valid),
       .rd_fault_kind  (rd_fault_kind),
       .rd_fault_tag   (rd_fault_tag),
+      .rd_fault_src   (rd_fault_src),
       .rd_inflight    (rd_inflight),
       .slot_valid     (slot_valid),
       .slot_cmd       (slot_cmd),

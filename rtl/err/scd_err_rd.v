@@ -15,6 +15,7 @@ module scd_err_rd #(
     input  wire                             rd_fault_valid,
     input  wire [             `SCD_RDF_W-1:0] rd_fault_kind,
     input  wire [             `SCD_TAG_W-1:0] rd_fault_tag,
+    input  wire [             `SCD_SRC_W-1:0] rd_fault_src,
     input  wire                             rd_inflight,
 
     // slot bus
@@ -175,10 +176,11 @@ module scd_err_rd #(
   // ==========================================================================
   // Read charged with the failure
   // ==========================================================================
-  // The first fault that names a read picks the entry whose retry count the
-  // rollback raises. A spurious word names no read, so a later fault of the
-  // same recovery may still name one.
-  wire fault_names_read = rd_fault_valid && (rd_fault_kind != `SCD_RDF_SPURIOUS);
+  // The first fault that names a scheduler read picks the entry whose retry
+  // count the rollback raises. A spurious word names no read, and a training
+  // or drift read carries its own tag, which may equal an entry's number.
+  wire fault_names_read = rd_fault_valid && (rd_fault_kind != `SCD_RDF_SPURIOUS) &&
+      (rd_fault_src == `SCD_SRC_SCHED);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -445,6 +445,7 @@ module scd_top #(
   wire [`SCD_RDF_W-1:0]                   rd_fault_kind;
   wire                                    rd_fault_rank;
   wire [`SCD_TAG_W-1:0]                   rd_fault_tag;
+  wire [`SCD_SRC_W-1:0]                   rd_fault_src;
   wire                                    rd_inflight;
   wire [RANKS-1:0]                        redo_ref;
   wire [RANKS-1:0]                        redo_zqcs;
@@ -1199,6 +1200,7 @@ module scd_top #(
       .rd_fault_kind   (rd_fault_kind),
       .rd_fault_rank   (rd_fault_rank),
       .rd_fault_tag    (rd_fault_tag),
+      .rd_fault_src    (rd_fault_src),
       .rd_inflight     (rd_inflight),
       .mrd_valid       (mrd_valid),
       .mrd_src         (mrd_src),
@@ -1321,6 +1323,7 @@ module scd_top #(
       .rd_fault_kind   (rd_fault_kind),
       .rd_fault_rank   (rd_fault_rank),
       .rd_fault_tag    (rd_fault_tag),
+      .rd_fault_src    (rd_fault_src),
       .rd_inflight     (rd_inflight),
       .rd_fail_valid   (rd_fail_valid),
       .rd_fail_tag     (rd_fail_tag),

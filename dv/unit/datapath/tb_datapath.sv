@@ -104,6 +104,7 @@ module tb_datapath;
   logic [                  `SCD_RDF_W-1:0] rd_fault_kind;
   logic                                    rd_fault_rank;
   logic [                  `SCD_TAG_W-1:0] rd_fault_tag;
+  logic [                  `SCD_SRC_W-1:0] rd_fault_src;
   logic                                    rd_inflight;
   logic [                             1:0] ecc_src;
   logic                                    mrd_valid;
@@ -199,6 +200,7 @@ module tb_datapath;
       .rd_fault_kind   (rd_fault_kind),
       .rd_fault_rank   (rd_fault_rank),
       .rd_fault_tag    (rd_fault_tag),
+      .rd_fault_src    (rd_fault_src),
       .rd_inflight     (rd_inflight),
       .mrd_valid       (mrd_valid),
       .mrd_src         (mrd_src),
@@ -455,6 +457,7 @@ module tb_datapath;
     logic [1:0] kind;
     logic [6:0] tag;
     bit         rank;
+    logic [2:0] src;
   } fault_seen_t;
 
   typedef struct {
@@ -556,7 +559,8 @@ module tb_datapath;
       if (ecc_ce || ecc_ue) last_ecc_src = ecc_src;
       if (rd_timing_err) timing_err_count++;
       if (rd_timing_err != rd_fault_valid) fail("rd_timing_err differs from rd_fault_valid");
-      if (rd_fault_valid) fault_seen.push_back('{cyc, rd_fault_kind, rd_fault_tag, rd_fault_rank});
+      if (rd_fault_valid)
+        fault_seen.push_back('{cyc, rd_fault_kind, rd_fault_tag, rd_fault_rank, rd_fault_src});
       if (mrd_valid) mrd_seen.push_back('{cyc, mrd_src, mrd_data, mrd_dbi_n});
       if (u_dut.g_rmw.u_rmw.merge_park) merge_park_count++;
       if (u_dut.u_rd.hold_load) fwd_hold_count++;
@@ -1045,7 +1049,8 @@ module tb_datapath;
     rd_quiet = 1'b0;
   endtask
 
-  task automatic check_fault(string name, int count, logic [1:0] kind, logic [6:0] tag);
+  task automatic check_fault(string name, int count, logic [1:0] kind, logic [6:0] tag,
+                             logic [2:0] src = `SCD_SRC_SCHED);
     if (fault_seen.size() != count) begin
       fail($sformatf("%s: %0d faults, expected %0d", name, fault_seen.size(), count));
     end else if (count != 0) begin
@@ -1053,6 +1058,8 @@ module tb_datapath;
         fail($sformatf("%s: fault kind %0d, expected %0d", name, fault_seen[0].kind, kind));
       if (fault_seen[0].tag != tag)
         fail($sformatf("%s: fault tag %0d, expected %0d", name, fault_seen[0].tag, tag));
+      if (kind != RDF_SPURIOUS && fault_seen[0].src != src)
+        fail($sformatf("%s: fault source %0d, expected %0d", name, fault_seen[0].src, src));
     end
     fault_seen.delete();
     timing_err_count = 0;
@@ -1349,7 +1356,19 @@ module tb_datapath;
           fail("maintenance read data is not the raw burst");
     end
     check_fault("maintenance read", 0, RDF_MISSING, 7'd0);
-    $display("maintenance read: routing and raw data checked");
+
+    // a training read with its third word lost names its own source
+    @(posedge clk);
+    base = cyc + 2;
+    plan_slot(base, `SCD_CMD_RD, 2, 1, `SCD_SRC_TRAIN, 7'd5);
+    plan_line(first_ck(base, 2, 1), line, '0, 4'b0100);
+    wait_until(base + 40);
+    drain("maintenance read fault");
+    check_fault("maintenance read fault", 1, RDF_GAP, 7'd5, `SCD_SRC_TRAIN);
+    wait_idle("maintenance read fault");
+    quiet_pulse();
+    mrd_seen.delete();
+    $display("maintenance read: routing, raw data and fault source checked");
   endtask
 
   // ==========================================================================
