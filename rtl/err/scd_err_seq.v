@@ -303,7 +303,7 @@ module scd_err_seq #(
           end
           if (wake_reg[first_todo]) begin
             state_next = rank_cke[first_todo] ? ST_WAKE_PDE : ST_WAKE_EXIT;
-          end else if (|restore_of_first) begin
+          end else if (|restore_of_first[1:0]) begin
             state_next = ST_RESTORE;
           end else begin
             state_next = ST_PREA;
@@ -333,7 +333,7 @@ module scd_err_seq #(
 
       ST_WAKE_XS: begin
         if (wait_over) begin
-          state_next = (|restore_reg) ? ST_RESTORE : ST_PREA;
+          state_next = (|restore_reg[1:0]) ? ST_RESTORE : ST_PREA;
         end
       end
 
@@ -366,9 +366,12 @@ module scd_err_seq #(
         end
       end
 
+      // MPR and write leveling take no PREA, so their restore comes first.
+      // VREFDQ training takes activates, so a rank with only that mode gets
+      // PREA before its MR6 restore and a second PREA after it.
       ST_TRP: begin
         if (wait_over) begin
-          state_next = ST_MR5;
+          state_next = (|restore_reg) ? ST_RESTORE : ST_MR5;
         end
       end
 

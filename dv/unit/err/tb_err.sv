@@ -684,10 +684,17 @@ module tb_err;
           e.list.push_back(make(in_sr[r] ? `SCD_CMD_SRX : `SCD_CMD_PDX, r, `SCD_SRC_ERR, 0, 0, 0));
         end
       end
+      // A rank in VREFDQ training alone can hold open rows, so it is closed
+      // before and after its MR6 restore.
       if (restore3) e.list.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_ERR, 3, mr_value(r, 3), 0));
       if (restore1) e.list.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_ERR, 1, mr_value(r, 1), 0));
-      if (restore6) e.list.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_ERR, 6, mr_value(r, 6), 0));
+      if (restore6 && (restore3 || restore1))
+        e.list.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_ERR, 6, mr_value(r, 6), 0));
       e.list.push_back(make(`SCD_CMD_PREA, r, `SCD_SRC_ERR, 0, 18'h400, 0));
+      if (restore6 && !(restore3 || restore1)) begin
+        e.list.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_ERR, 6, mr_value(r, 6), 0));
+        e.list.push_back(make(`SCD_CMD_PREA, r, `SCD_SRC_ERR, 0, 18'h400, 0));
+      end
       e.list.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_ERR, 5, mr_value(r, 5) & ~18'h10, 0));
       if (power[r]) e.list.push_back(make(`SCD_CMD_REF, r, `SCD_SRC_ERR, 0, 0, 0));
       e.train[r] = train_cmd[r] || ((restore3 || restore1 || restore6) && owner[r] == `SCD_SRC_TRAIN);
@@ -790,12 +797,18 @@ module tb_err;
     pending.push_back(c);
   endtask
 
+  // An MRS still waiting for the slot bus can change the mode of its rank
+  function automatic bit mrs_pending(input int rank);
+    foreach (pending[i]) if (pending[i].cmd == `SCD_CMD_MRS && pending[i].rank == rank[0]) return 1;
+    return 0;
+  endfunction
+
   // Traffic of other sources: reads, writes and activates to awake ranks
   task automatic traffic(input int clocks, input bit two_ranks);
     repeat (clocks) begin
       if ($urandom_range(3) != 0) begin
         int r = two_ranks ? $urandom_range(1) : 0;
-        if (cke[r] && !rank_sr[r] && !rank_pd[r] &&
+        if (cke[r] && !rank_sr[r] && !rank_pd[r] && !mrs_pending(r) &&
             !(mode_mpr[r] || mode_pda[r] || mode_wlev[r] || mode_vref[r])) begin
           logic [3:0] kind;
           case ($urandom_range(3))
@@ -1218,6 +1231,16 @@ module tb_err;
     traffic(2, 0);
     parity_case(30, 1, 0);
     if (mode_mpr[1] || mode_wlev[0]) fail("mode not restored");
+
+    // Training in VREFDQ training mode on rank 0 with a row open
+    section = "VREFDQ training with a row open";
+    traffic(20, 1);
+    issue(make(`SCD_CMD_PREA, 0, `SCD_SRC_TRAIN, 0, 18'h400, 0));
+    issue(make(`SCD_CMD_MRS, 0, `SCD_SRC_TRAIN, 6, 18'h00080, 0));
+    issue(make(`SCD_CMD_ACT, 0, `SCD_SRC_TRAIN, 0, 18'h00010, 0));
+    traffic(30, 0);
+    parity_case(30, 1, 0);
+    if (mode_vref[0]) fail("VREFDQ training mode not restored");
 
     // A software MRS in the window is sent again
     section = "software MRS";
