@@ -77,6 +77,8 @@ module scd_tb_busmon #(
   initial env = scd_tb_env::get();
 
   always @(posedge clk) begin
+    cmd_t c;
+    bit [2:0] code;
     if (!rst_n) begin
       cmds.delete();
       accepted.delete();
@@ -89,27 +91,26 @@ module scd_tb_busmon #(
       end
 
       // column and row commands
-      for (int p = 0; p < PH; p++)
-      for (int r = 0; r < RANKS; r++)
-      if (!dfi_cs_n[p*RANKS+r] && dfi_reset_n[p]) begin
-        cmd_t c;
-        bit [2:0] code;
-        code       = {dfi_ras_n[p], dfi_cas_n[p], dfi_we_n[p]};
-        c.ck       = 4 * env.cycle + p;
-        c.rank     = r;
-        c.bank     = {dfi_bg[p*`SCD_BG_W+:`SCD_BG_W], dfi_bank[p*`SCD_BA_W+:`SCD_BA_W]};
-        c.auto_pre = dfi_address[p*`SCD_DRAM_ADDR_W+10];
-        if (!dfi_act_n[p]) c.kind = CMD_ACT;
-        else
-          case (code)
-            3'b101:  c.kind = CMD_RD;
-            3'b100:  c.kind = CMD_WR;
-            3'b010:  c.kind = c.auto_pre ? CMD_PREA : CMD_PRE;
-            3'b001:  c.kind = CMD_REF;
-            3'b111:  continue;
-            default: c.kind = CMD_OTHER;
-          endcase
-        cmds.push_back(c);
+      for (int p = 0; p < PH; p++) begin
+        for (int r = 0; r < RANKS; r++) begin
+          if (dfi_cs_n[p*RANKS+r] || !dfi_reset_n[p]) continue;
+          code       = {dfi_ras_n[p], dfi_cas_n[p], dfi_we_n[p]};
+          c.ck       = 4 * env.cycle + p;
+          c.rank     = r;
+          c.bank     = {dfi_bg[p*`SCD_BG_W+:`SCD_BG_W], dfi_bank[p*`SCD_BA_W+:`SCD_BA_W]};
+          c.auto_pre = dfi_address[p*`SCD_DRAM_ADDR_W+10];
+          if (!dfi_act_n[p]) c.kind = CMD_ACT;
+          else
+            case (code)
+              3'b101:  c.kind = CMD_RD;
+              3'b100:  c.kind = CMD_WR;
+              3'b010:  c.kind = c.auto_pre ? CMD_PREA : CMD_PRE;
+              3'b001:  c.kind = CMD_REF;
+              3'b111:  continue;
+              default: c.kind = CMD_OTHER;
+            endcase
+          cmds.push_back(c);
+        end
       end
 
       // lines accepted at the AXI ports
@@ -128,12 +129,20 @@ module scd_tb_busmon #(
     return bank >> `SCD_BA_W;
   endfunction
 
+  function automatic bit same_group(int bank_a, int bank_b);
+    return bank_group(bank_a) == bank_group(bank_b);
+  endfunction
+
   function automatic int burst_ck(cmd_t c);
     return (c.kind == CMD_WR) ? env.cfg.wburst_ck() : 4;
   endfunction
 
   function automatic int data_latency(cmd_t c);
     return (c.kind == CMD_WR) ? env.cfg.wl() : env.cfg.rl();
+  endfunction
+
+  function automatic longint burst_start(int index);
+    return cmds[index].ck + data_latency(cmds[index]);
   endfunction
 
   function automatic int refresh_ck();
@@ -189,37 +198,35 @@ module scd_tb_busmon #(
     ref_ck      = NEVER;
     pre_for_ref = 0;
     seen_act    = 0;
-    for (
-        int i = act_index - 1; i >= 0 && cmds[act_index].ck - cmds[i].ck < 4 * refresh_ck(); i--
-    ) begin
+    for (int i = act_index - 1; i >= 0; i--) begin
       cmd_t c;
       c = cmds[i];
+      if (a.ck - c.ck >= 4 * refresh_ck()) break;
       if (c.rank != a.rank) continue;
       case (c.kind)
         CMD_ACT: begin
           seen_act++;
           if (seen_act == 1)
-            rrd_ck = c.ck + ((bank_group(
-                c.bank
-            ) == bank_group(
-                a.bank
-            )) ? env.cfg.trrd_l : env.cfg.trrd_s);
+            rrd_ck = c.ck + (same_group(c.bank, a.bank) ? env.cfg.trrd_l : env.cfg.trrd_s);
           if (seen_act == 4) faw_ck = c.ck + env.cfg.tfaw;
           if (c.bank == a.bank && rc_ck == NEVER) begin
             rc_ck = c.ck + env.cfg.trc;
             // that row closed by auto-precharge of its last access
-            if (pre_ck == NEVER)
-              for (int j = act_index - 1; j > i; j--)
-              if (cmds[j].bank == a.bank && cmds[j].rank == a.rank && cmds[j].kind inside {CMD_RD, CMD_WR}) begin
+            if (pre_ck == NEVER) begin
+              for (int j = act_index - 1; j > i; j--) begin
+                if (cmds[j].bank != a.bank || cmds[j].rank != a.rank) continue;
+                if (!(cmds[j].kind inside {CMD_RD, CMD_WR})) continue;
                 if (cmds[j].auto_pre) pre_ck = auto_pre_ck(cmds[j], c.ck) + env.cfg.trp;
                 break;
               end
+            end
           end
         end
-        CMD_PRE:
-        if (c.bank == a.bank && pre_ck == NEVER && rc_ck == NEVER) begin
-          pre_ck      = c.ck + env.cfg.trp;
-          pre_for_ref = ref_ck != NEVER;
+        CMD_PRE: begin
+          if (c.bank == a.bank && pre_ck == NEVER && rc_ck == NEVER) begin
+            pre_ck      = c.ck + env.cfg.trp;
+            pre_for_ref = ref_ck != NEVER;
+          end
         end
         CMD_PREA: begin
           if (pre_ck == NEVER && rc_ck == NEVER) begin
@@ -251,20 +258,21 @@ module scd_tb_busmon #(
       if (c.rank != n.rank || !(c.kind inside {CMD_RD, CMD_WR})) continue;
       seen_column++;
       if (n.kind == CMD_RD && c.kind == CMD_WR)
-        add_bound(list, c.ck + env.cfg.wl() + burst_ck(c) + ((bank_group(c.bank) == bank_group(
-                  n.bank)) ? env.cfg.twtr_l : env.cfg.twtr_s), CAUSE_WTR, 0);
+        add_bound(list, c.ck + env.cfg.wl() + burst_ck(c) + (same_group(c.bank, n.bank
+                  ) ? env.cfg.twtr_l : env.cfg.twtr_s), CAUSE_WTR, 0);
       if (n.kind == CMD_WR && c.kind == CMD_RD) add_bound(list, c.ck + env.cfg.trtw, CAUSE_RTW, 0);
       if (seen_column <= 2)
-        add_bound(list, c.ck + ((bank_group(c.bank) == bank_group(n.bank
-                  )) ? env.cfg.tccd_l : env.cfg.tccd_s), CAUSE_OTHER, LATE_CCD);
+        add_bound(list, c.ck + (same_group(c.bank, n.bank) ? env.cfg.tccd_l : env.cfg.tccd_s),
+                  CAUSE_OTHER, LATE_CCD);
     end
 
     // the ACT that opened the row
     act_index = -1;
-    for (int i = index - 1; i >= 0; i--)
-    if (cmds[i].rank == n.rank && cmds[i].kind == CMD_ACT && cmds[i].bank == n.bank) begin
-      act_index = i;
-      break;
+    for (int i = index - 1; i >= 0; i--) begin
+      if (cmds[i].rank == n.rank && cmds[i].kind == CMD_ACT && cmds[i].bank == n.bank) begin
+        act_index = i;
+        break;
+      end
     end
     if (act_index < 0) return;
     add_bound(list, cmds[act_index].ck + env.cfg.trcd - env.cfg.al, CAUSE_OTHER, LATE_ACT);
@@ -284,9 +292,10 @@ module scd_tb_busmon #(
   // ==========================================================================
   // Every CK of the window is placed on the DRAM data bus as the device sees
   // it (command CK plus RL or WL), so the busy share can differ from the PHY
-  // count by the bursts that straddle the window edges. An idle CK is charged
-  // to the next burst on the bus, to the first cause in the order below whose
-  // bound still forbids that burst there.
+  // count by the bursts that straddle the window edges. An idle CK with no
+  // request open at the ports is charged to the lack of requests. Any other
+  // idle CK goes to the first of refresh, turnaround, tFAW and tRRD, and row
+  // conflict whose bound still forbids the next burst on the bus there.
   longint tally[CAUSE_COUNT];
   longint late_tally[LATE_COUNT];
   longint act_first[CAUSE_COUNT];
@@ -338,8 +347,9 @@ module scd_tb_busmon #(
       column_count++;
       if (last_kind >= 0 && last_kind != cmds[i].kind) switch_count++;
       last_kind = cmds[i].kind;
-      for (longint t = start; t < start + burst_ck(cmds[i]); t++)
-      if (t >= from_ck && t < to_ck) busy[t-from_ck] = 1;
+      for (longint t = start; t < start + burst_ck(cmds[i]); t++) begin
+        if (t >= from_ck && t < to_ck) busy[t-from_ck] = 1;
+      end
     end
 
     // row hits: column commands with no ACT to their bank since the last one
@@ -371,10 +381,7 @@ module scd_tb_busmon #(
         act_first[CAUSE_BUSY]++;
         continue;
       end
-      while (next < burst_index.size() && cmds[burst_index[next]].ck + data_latency(
-          cmds[burst_index[next]]
-      ) <= t)
-      next++;
+      while (next < burst_index.size() && burst_start(burst_index[next]) <= t) next++;
       if (next >= burst_index.size()) begin
         tally[CAUSE_OTHER]++;
         act_first[CAUSE_OTHER]++;
@@ -389,10 +396,11 @@ module scd_tb_busmon #(
       if (clock < 0) clock = 0;
       if (clock >= accepted.size()) clock = accepted.size() - 1;
       open = accepted[clock];
-      for (int j = i; j >= 0; j--)
-      if (cmds[j].ck <= c_t) begin
-        open -= issued_before[j];
-        break;
+      for (int j = i; j >= 0; j--) begin
+        if (cmds[j].ck <= c_t) begin
+          open -= issued_before[j];
+          break;
+        end
       end
       if (open <= 0) begin
         tally[CAUSE_NO_REQUEST]++;
@@ -407,8 +415,8 @@ module scd_tb_busmon #(
       end
       foreach (forbid[k]) forbid[k] = 0;
       foreach (late_forbid[k]) late_forbid[k] = 0;
-      foreach (list[k])
-      if (list[k].ck > c_t) begin
+      foreach (list[k]) begin
+        if (list[k].ck <= c_t) continue;
         forbid[list[k].cause] = 1;
         if (list[k].cause == CAUSE_OTHER) late_forbid[list[k].late] = 1;
       end
@@ -488,14 +496,10 @@ module scd_tb_busmon #(
             100.0 - 100.0 * real'(tally[k]) / total
         );
     end
-    for (int k = 0; k < LATE_COUNT; k++)
-    $display(
-        "BUSMON %s: other, %-33s %10.2f %8.1f",
-        label,
-        late_names[k],
-        real'(late_tally[k]) / 4.0,
-        100.0 * real'(late_tally[k]) / total
-    );
+    for (int k = 0; k < LATE_COUNT; k++) begin
+      $display("BUSMON %s: other, %-33s %10.2f %8.1f", label, late_names[k],
+               real'(late_tally[k]) / 4.0, 100.0 * real'(late_tally[k]) / total);
+    end
     $display(
         "BUSMON %s: with tFAW and tRRD charged ahead of turnaround: activate %0.1f, read-to-write %0.1f, write-to-read %0.1f, row conflict %0.1f, other %0.1f percent",
         label, 100.0 * real'(act_first[CAUSE_ACT]) / total,
