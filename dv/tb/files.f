@@ -7,6 +7,8 @@ dv/tb/scd_tb_apb_master.sv
 dv/tb/scd_tb_phy_train.sv
 dv/tb/scd_tb_phy.sv
 dv/tb/scd_tb_busmon.sv
+dv/sva/scd_bank_rules.sv
+dv/sva/scd_bank_rules_checker.sv
 dv/tb/scd_tb_bind.sv
 dv/sva/scd_train_win_checker.sv
 dv/sva/scd_train_sweep_checker.sv

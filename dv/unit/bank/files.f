@@ -13,5 +13,7 @@ rtl/bank/scd_bank_timer.v
 rtl/bank/scd_bank_timer_array.v
 rtl/bank/scd_bank_timing.v
 dv/sva/scd_bank_checker.sv
+dv/sva/scd_bank_rules.sv
+dv/sva/scd_bank_rules_checker.sv
 dv/unit/bank/tb_bank_model.sv
 dv/unit/bank/tb_bank.sv
