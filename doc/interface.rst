@@ -557,7 +557,12 @@ offset from rank 0 by half an interval. Up to REF2.POSTPONE refreshes (eight
 by default, scaled by two and four in 2x and 4x mode) are postponed while
 traffic is pending, and up to REF2.PULLIN are pulled in while the rank is
 idle. A rank at the postponement limit takes no new request until it has
-been refreshed. With FEATURE.ZQCS set, a ZQCS follows a REF every
+been refreshed. With FEATURE.DRIFT set, an owed REF is also placed while
+traffic is pending once fewer than two postponements are left, so that
+drift tracking gets its windows under steady traffic. The number of REFs is
+unchanged. While training runs on a rank, that rank is refreshed only when
+its refresh turns urgent, between training taps, and the other rank is
+refreshed as usual. With FEATURE.ZQCS set, a ZQCS follows a REF every
 REF0.ZQCS_INT clocks.
 
 With FEATURE.PD set, a rank without traffic for REF1.PD_IDLE clocks enters
@@ -680,8 +685,10 @@ the PROBE offset of every lane from -RANGE to +RANGE. At each offset
 DRIFT_CFG1.SAMPLES MPR reads are placed, and the offset passes on a lane
 when more than half of them match DRIFT_CFG1.MPR. PROBE is then written
 back to 0, MPR mode is left with the MR3 copy, and tMOD is waited. While a
-measurement runs, refresh of that rank that is not urgent, power-down entry
-and self-refresh entry wait, and refresh runs between measurements.
+measurement runs, refresh of that rank, power-down entry and self-refresh
+entry wait, and refresh runs between measurements. An urgent refresh stops
+the measurement as described below and is placed once drift has released
+the rank.
 
 The measurement of a lane is the centre of its longest run of passing
 offsets, rounded down. It is invalid when no offset passed or when the run

@@ -417,11 +417,29 @@ rank r is in use, awake, with no self-refresh or power-down entry wanted,
 no refresh sequence of its own running on it, and at least two more REFs of
 postponement left before the refresh turns urgent. ``maint_abort[r]`` is
 high while a refresh of rank r is urgent, or while a self-refresh entry is
-wanted and the rank is not in self-refresh. While ``drift_busy[r]`` is
-high, the refresh unit places no REF that is not urgent, no power-down
-entry and no self-refresh entry on rank r. Training checks ``maint_abort``
-of its rank between taps, leaves the step's mode with the exit sequence and
-PREA while it is high, and continues at the same tap.
+wanted and the rank is not in self-refresh.
+
+Training holds the rank it trains with ``train_hold[r]``, high while
+training runs on rank r, also between its steps, and low during an APPLY
+of stored results and while a step waits out ``maint_abort``. Training
+runs one rank at a time, so at most one bit is set. In ``scd_top`` the
+refresh unit's ``drift_busy`` input is the OR of drift's ``drift_busy`` and
+``train_hold``. While it is high for rank r, the refresh unit starts
+nothing on rank r, neither a REF (urgent or not) nor a power-down or
+self-refresh entry, and the other rank is refreshed as usual. A refresh
+sequence that is not urgent and has not yet requested a command is dropped
+when its rank becomes held, and the choice is made again, so that the
+refresh unit does not wait in front of a rank whose mode blocks its PREA.
+
+An urgent refresh reaches a held rank through ``maint_abort``. Training
+checks it between taps, leaves the step's mode with the exit sequence and
+PREA, drops its hold, and continues at the same tap after the REF. Drift
+discards its measurement. The urgent REF waits for the hold to drop
+because the bank unit does not time tVREFDQX (240 CK) after the VREFDQ
+training exit. A REF of a rank under training therefore comes at most one
+tREFI after the postponement limit. The longest stretch of training with
+no tap boundary is the per-device VREFDQ write through PDA, about 1,200
+clocks.
 
 ``train_done`` is high once boot training has finished on every enabled
 rank, or within two clocks of ``init_done`` when no rank or no step is
