@@ -1,0 +1,107 @@
+====================================
+Scolecite-DMC Implementation Notes
+====================================
+
+1 Precharge Pick
+================
+
+The precharge candidate is picked in two stages so that the per-bank hit
+summaries and the age-matrix pick do not share one clock. A bank may be
+picked for a precharge when it is open, ``bank_pre_ok`` is set, its rank is
+not held and no candidate on show touches it. It must also have no pending
+hit, unless a late miss has reserved it and no late hit still needs it, or
+its page timeout has expired with no hit and no miss pending. The hit, late
+hit and miss summaries read by the queue picks are those of the previous
+clock. The open state, the ready hint and the candidates on show are those
+of the current clock.
+
+In the clock of the pick the exact permission of every bank, computed from
+the summaries of that clock, is registered beside the picked bank. In the
+next clock the pick is offered only if the following hold:
+
+- the exact permission of its bank was set when it was picked,
+- the column candidate picked in the same clock is not on that bank.
+
+A pick that fails either rule is dropped, and the scheduler offers no
+precharge in that clock. Because both rules use values of the clock of the
+pick, the offered precharge is always one that the single-clock pick would
+also have allowed. A pick differs from the single-clock one only when a
+bank's summaries changed in the clock before the pick, for example a hit
+inserted for an open row, or a column candidate that was rejected and whose
+entry counts as a hit again.
+
+The table below lists the registers of the pick.
+
+======================  ======  =============================================
+Register                Width   Contents
+======================  ======  =============================================
+``hit_any_reg``         BANKS   Banks with a pending hit, previous clock
+``late_hit_any_reg``    BANKS   Banks with a late pending hit, previous clock
+``miss_any_reg``        BANKS   Banks with a pending miss, previous clock
+``exact_ok_reg``        BANKS   Exact precharge permission of the pick clock
+``pick_valid_reg``      1       A bank was picked
+``pick_bank_reg``       BANK_W  The picked bank
+======================  ======  =============================================
+
+2 Maintenance Request Legality
+==============================
+
+The bank unit checks each maintenance request against the bank and rank
+state of both ranks at once, and the request's ``mnt_rank`` selects the
+result and the first legal phase. The rank bit therefore does not steer the
+selection of the per-bank and per-rank masks. The activate, read, write and
+precharge masks are each selected by bank before the command is decoded,
+and the placed flag that keeps scheduler commands off the maintenance rank
+is taken from the ready vector. The placement and the priority among
+sources are unchanged.
+
+3 Bank Timers
+=============
+
+The bank unit's timers are arranged by scope. One module computes the load
+values of the commands placed in the clock, each as a 16-bit count and a
+phase mask, and numbers them on one source bus. The rank, bank group and
+bank modules each hold a timer array whose table gives, for every timer,
+its width and the source it loads from for a scheduler command and for a
+maintenance command. The table below lists the modules.
+
+============================  ===================================================
+Module                        Contents
+============================  ===================================================
+``scd_bank_timing``           Source bus, bus timers, rank-wide masks, bus idle
+``scd_bank_lanes``            Load values of the placed commands
+``scd_bank_rank_timers``      Timers and four-deep activate history of one rank
+``scd_bank_group_timers``     tRRD_L, tCCD_L and tWTR_L of one bank group
+``scd_bank_bank_timers``      Timers, legal phases and ready hints of one bank
+``scd_bank_timer_array``      Timers with their load sources from a table
+============================  ===================================================
+
+4 Synthesis
+===========
+
+Each unit below was synthesized alone at full size on ASAP7 at 2,500 ps
+with ``make synth SYNTH_TOP=<unit> NUM_CORES=2``, before placement. Every
+port has 30 % of the period as input and output delay. The table gives the
+results.
+
+==================  =======================  ============  ============
+Unit                Cells                    Slack, slow   Slack, fast
+==================  =======================  ============  ============
+``scd_sched``       247,473                  +4 ps         +883 ps
+``scd_bank``        48,654                   +7 ps         +535 ps
+``scd_datapath``    107,038 and 10 macros    -658 ps       +590 ps
+``scd_dfi``         23,480 and 15 macros     +901 ps       +1,346 ps
+``scd_err``         23,867                   +446 ps       +739 ps
+``scd_train``       45,275                   +496 ps       +763 ps
+==================  =======================  ============  ============
+
+The worst path of ``scd_sched`` runs from ``bank_open`` through the column
+pick into ``cas_ap_reg``, and the precharge pick has +64 ps. The worst path
+of ``scd_bank`` starts at a maintenance bank group input
+(``mnt_bg``) and passes the maintenance legality, the scheduler command
+placement and the activate load value before it reaches a bank timer.
+
+``scd_datapath`` fails at the slow corner with 4,401 endpoints. All but one
+run from the read word inputs (``s_rword_valid``) through the read tag
+tracking into the merge push data of the read path, and the other runs from
+the tag queue head to ``fwd_ready``.
