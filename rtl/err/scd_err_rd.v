@@ -163,8 +163,13 @@ module scd_err_rd #(
         end
       end
 
+      // A stray word while the rollback waits starts the quiet time again,
+      // because the data path discards every new read until it sees it.
       ST_ROLLBACK: begin
-        if (rb_grant) begin
+        if (rd_fault_valid) begin
+          state_next = ST_QUIET;
+          timer_next = cfg_quiet;
+        end else if (rb_grant) begin
           state_next = ST_IDLE;
         end
       end
@@ -186,11 +191,11 @@ module scd_err_rd #(
     if (!rst_n) begin
       rb_fail_valid <= 1'b0;
       rb_fail_tag   <= {`SCD_TAG_W{1'b0}};
-    end else if (released) begin
-      rb_fail_valid <= 1'b0;
-    end else if (fault_names_read && !rb_fail_valid) begin
+    end else if (fault_names_read && (released || !rb_fail_valid)) begin
       rb_fail_valid <= 1'b1;
       rb_fail_tag   <= rd_fault_tag;
+    end else if (released) begin
+      rb_fail_valid <= 1'b0;
     end
   end
 
@@ -235,12 +240,12 @@ module scd_err_rd #(
         clean_reg <= clean_reg - 16'd1;
       end
 
-      if (released) begin
+      if (rd_fault_valid) begin
+        train_mark_reg <= (released ? {RANKS{1'b0}} : train_mark_reg) | train_recent;
+        drift_mark_reg <= (released ? {RANKS{1'b0}} : drift_mark_reg) | drift_recent;
+      end else if (released) begin
         train_mark_reg <= {RANKS{1'b0}};
         drift_mark_reg <= {RANKS{1'b0}};
-      end else if (rd_fault_valid) begin
-        train_mark_reg <= train_mark_reg | train_recent;
-        drift_mark_reg <= drift_mark_reg | drift_recent;
       end
     end
   end
