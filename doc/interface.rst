@@ -506,9 +506,11 @@ keeps every write of the CRC window in the queue.
 6.8 Read Failures
 -----------------
 
-A read fault rollback adds one to the failure count of each rolled-back
-read, merge reads included. The count starts at zero when the entry is
-allocated. A read whose count reaches ERR_WINDOW.RD_RETRY (0 acts as 1) is
+A read fault rollback adds one to the failure count of the read whose data
+was missing or wrong, merge reads included, and the other rolled-back reads
+keep their counts. A fault that keeps recurring on one rank therefore does
+not use up the retries of reads on the other. The count starts at zero when
+the entry is allocated. A read whose count reaches ERR_WINDOW.RD_RETRY (0 acts as 1) is
 not issued again. A read then returns SLVERR on every beat of its line, a
 read-modify-write writes its line with the uncorrectable check pattern, and
 a scrub completes without a write. A failed read raises no ECC event and is
@@ -805,9 +807,25 @@ CRC     CWL + PL of 22 CK, tCRC_ALERT of   19 clocks     21
         21 CK
 ======  =================================  ============  =====
 
-A CRC error is replayed without a DRAM command. When the pulse ends, every
-write of the CRC window is rolled back, the freeze drops in the next clock
-and INT_STATUS.CRC_REPLAY is raised.
+Every read issued in the parity window is discarded at T0, in the clock in
+which placement is frozen, whatever the class of the pulse. The data path
+releases a completed line once the parity window has passed since its
+issue, so the oldest read of the window is released in that same clock,
+and a later discard would let a read that a failing device answered with
+garbage reach its master. The class is only known when the pulse ends,
+which is why the discard does not wait for it.
+
+A CRC error is replayed without a DRAM command. When the pulse has ended
+and no read is outstanding, every write of the CRC window and every read of
+the parity window are rolled back, the freeze drops in the next clock, and
+INT_STATUS.CRC_REPLAY is raised. The wait for outstanding reads lets the
+words of the discarded reads drain before their entries are issued again,
+so a CRC replay holds traffic for up to the read return time beyond the
+pulse. A CRC pulse is recovered with the parity steps below when the
+parity window holds a command of training or drift, because only those
+steps restore a mode that training or drift set before their step or
+measurement starts again. Such a recovery raises INT_STATUS.PAR_REPLAY in
+place of CRC_REPLAY.
 
 A parity error is recovered with the steps below, in order. Every wait is
 counted from the placement of the command in its worst phase.
@@ -818,13 +836,21 @@ counted from the placement of the command in its worst phase.
    mode-register restore where the table below asks for them, PREA, tRP,
    MR5 with the rank's active opcode and A4 (parity error status) clear,
    tMOD, and a REF for a woken rank.
-3. Every read issued in the parity window is discarded, and the controller
-   waits until no read is outstanding.
+3. The controller waits until no read is outstanding. The reads of the
+   parity window were discarded at T0.
 4. PREA on each rank taking part, in rank order.
 5. A software MRS of the parity window is sent again, after tRP.
 6. Every write of the CRC or the parity window and every read of the parity
    window are rolled back. INT_STATUS.PAR_REPLAY is raised, and the freeze
    drops in the next clock.
+
+A rank whose only mode to restore is VREFDQ training gets PREA and tRP
+before its MR6 restore, and a second PREA and tRP after the restore's tMOD,
+before its MR5 write. That mode takes activates, so the rank can hold open
+rows, and an MRS needs every bank of the rank closed. A rank in MPR or
+write leveling mode is restored before its first PREA as the table below
+states, because neither mode takes a PREA, and its MR6 restore, if any,
+goes out with the others.
 
 A rank takes part when it is in use (FEATURE.TWO_RANKS for rank 1) and
 either awake or with a power command in the parity window. Every command of
@@ -889,8 +915,9 @@ A read fault (section 5.3) stops column reads at once (the read hold of
 section 6.6), and training and drift wait. Stray words are then dropped
 without a further report for ERR_QUIET.QUIET clocks, and every further
 fault starts that time again. Once the quiet time has passed and no read is
-outstanding, every undelivered read is rolled back with its failure counted
-(section 6.8), and column reads resume in the next clock. QUIET must be at
+outstanding, every undelivered read is rolled back, the read named by the
+fault with one failure counted (section 6.8), and column reads resume in
+the next clock. QUIET must be at
 least the PHY's longest read latency in clocks. A training or drift read
 placed within QUIET clocks before the fault restarts the step or
 measurement of its rank.

@@ -270,20 +270,25 @@ time older than the parity window is not enough, because a read fault rolls
 back every undelivered read whatever its issue time.
 
 The error unit requests a rollback with the one-clock event ``rb_valid``
-and the following qualifiers.
+and the qualifiers in the following table.
 
-==================  ============  =============================================
-Signal              Width         Meaning
-==================  ============  =============================================
-``rb_rd_en``        1             Roll back reads.
-``rb_rd_all``       1             Every issued read not yet delivered,
-                                  whatever its issue time.
-``rb_rd_since``     SCD_TIME_W    Otherwise, issued reads not yet delivered
-                                  with an issue time at or after this.
-``rb_rd_count``     1             Count one failure for each rolled-back read.
-``rb_wr_en``        1             Roll back writes.
-``rb_wr_since``     SCD_TIME_W    Writes with an issue time at or after this.
-==================  ============  =============================================
+===================  ============  ============================================
+Signal               Width         Meaning
+===================  ============  ============================================
+``rb_rd_en``         1             Roll back reads.
+``rb_rd_all``        1             Every issued read not yet delivered,
+                                   whatever its issue time.
+``rb_rd_since``      SCD_TIME_W    Otherwise, issued reads not yet delivered
+                                   with an issue time at or after this.
+``rb_rd_count``      1             The rollback follows a read fault and may
+                                   count a failure.
+``rb_fail_valid``    1             ``rb_fail_tag`` names the read whose data
+                                   was missing or wrong.
+``rb_fail_tag``      SCD_TAG_W     That read, in the tag format of
+                                   ``m_cas_tag``.
+``rb_wr_en``         1             Roll back writes.
+``rb_wr_since``      SCD_TIME_W    Writes with an issue time at or after this.
+===================  ============  ============================================
 
 Reads include the merge reads of read-modify-write and scrub entries, and a
 forwarded read is never rolled back. A merged entry whose write has not
@@ -294,22 +299,57 @@ under the ordering rules. The candidates picked in the clock of
 ``rb_valid`` are dropped, and row hits are taken again from the open-row
 state. A write that retires in the clock of ``rb_valid`` is not rolled
 back, and an entry issued more than ``2^(SCD_TIME_W-1)`` clocks ago is
-rolled back only with ``rb_rd_all``.
+rolled back only with ``rb_rd_all``. An entry that has been freed and
+allocated again is judged by the issue time of its new request only.
 
-The failure count of an entry starts at zero when it is allocated. A read
-whose count reaches ``SCD_ERR_RD_RETRY`` (0 acts as 1) is not returned to
-pending. The scheduler instead names it once on ``rd_fail_valid`` and
-``rd_fail_tag`` (one per clock, read queue first, in the tag format of
-``m_cas_tag``), leaves it out of later rollbacks, and the data path
-completes it (section 13).
+The failure count of an entry starts at zero when it is allocated. A
+rollback with ``rb_rd_count`` and ``rb_fail_valid`` both set adds one to
+the count of the entry named by ``rb_fail_tag``, if that entry is rolled
+back. Every other rolled-back read returns to pending with its count
+unchanged, so a fault that keeps recurring on one rank does not use up the
+retries of reads on the other. A read whose count reaches
+``SCD_ERR_RD_RETRY`` (0 acts as 1) is not returned to pending. The
+scheduler instead names it once on ``rd_fail_valid`` and ``rd_fail_tag``
+(one per clock, read queue first, in the tag format of ``m_cas_tag``),
+leaves it out of later rollbacks, and the data path completes it
+(section 13).
+
+The error unit takes ``rb_fail_tag`` from the first read fault of a read
+recovery that names a scheduler read (``SCD_RDF_MISSING``, ``SCD_RDF_GAP``
+or ``SCD_RDF_LATE`` with ``rd_fault_src`` equal to ``SCD_SRC_SCHED``). A
+recovery whose faults name no such read counts no failure. The alert
+recovery's rollback has ``rb_rd_count`` clear, so it counts no failure
+whatever ``rb_fail_valid`` shows.
+
+The following table gives the discard and rollback requests of the error
+unit for each kind of recovery. Times are in controller clocks, and T0 is
+the clock in which the freeze rises.
+
+==================  ==========================  ============================
+Request             Alert recovery              Read recovery
+==================  ==========================  ============================
+Discard             At T0, since T0 - PAR_WIN   None, the data path discards
+                                                on the fault
+``rb_rd_en``        1                           1
+``rb_rd_all``       0                           1
+``rb_rd_since``     T0 - PAR_WIN                Not used
+``rb_rd_count``     0                           1
+``rb_wr_en``        1                           0
+``rb_wr_since``     T0 - the larger window      Not used
+==================  ==========================  ============================
+
+Note that the larger window is the CRC window only while write CRC is on.
 
 13 Read Faults and Discard
 ==========================
 
 The data path checks each read word against the read records (section 8)
 and reports a fault on ``rd_fault_valid`` one clock after the word stage
-saw it, with ``rd_fault_kind``, ``rd_fault_rank`` and ``rd_fault_tag``.
-``rd_timing_err`` equals ``rd_fault_valid``. The kinds are listed in the
+saw it, with ``rd_fault_kind``, ``rd_fault_rank``, ``rd_fault_tag`` and
+``rd_fault_src``. ``rd_fault_src`` is the source of the named read as it
+was on the slot bus (``SCD_SRC_SCHED`` for a spurious word), so that a
+training or drift tag is not mistaken for a scheduler entry of the same
+number. ``rd_timing_err`` equals ``rd_fault_valid``. The kinds are listed in the
 following table.
 
 =====================  ===============================================  ========
