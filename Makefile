@@ -7,7 +7,7 @@ JOBS    ?= $(shell nproc)
 
 export BUILD JOBS
 
-.PHONY: all lint elab test test-unit test-top mutants formal model clean
+.PHONY: all lint elab test test-unit test-top mutants formal coverage model clean
 
 all: lint elab test
 
@@ -42,6 +42,10 @@ mutants:
 # SymbiYosys proofs at small size
 formal:
 	@bash dv/formal/run.sh
+
+# Line and branch coverage of the RTL over the unit and default-build tests
+coverage:
+	@bash dv/scripts/coverage.sh
 
 -include model/model.mk
 -include syn/synth.mk
