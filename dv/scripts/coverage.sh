@@ -23,7 +23,7 @@ sort -r "$build/builds.txt" | xargs -P $(((jobs + 1) / 2)) -L 1 bash -c '
   source dv/scripts/vflags.sh
   name=$1; shift
   verilator "${vflags[@]}" "${vmake[@]}" --coverage-line "$@" -Mdir '"$build"'/$name -o sim \
-    >'"$build"'/$name.log 2>&1 || echo "FAIL build $name"' _
+    >'"$build"'/$name.log 2>&1 || echo "FAIL build $name"' _ | tee "$build/build_failures.txt"
 
 # runs: every unit test and every default-build top-level test
 {
@@ -41,6 +41,12 @@ xargs -P "$jobs" -L 1 bash -c '
   [ -x '"$build"'/$sim/sim ] || { echo "FAIL run $name (no simulator)"; exit 0; }
   timeout 1800 '"$build"'/$sim/sim "${run_flags[@]}" "$@" +verilator+coverage+file+'"$build"'/data/$name.dat \
     >'"$build"'/$name.run.log 2>&1 || echo "NOTE run $name did not pass; its coverage is counted"' _ <"$build/runs.txt"
+
+# a testbench that did not build leaves its share unmeasured
+if [ -s "$build/build_failures.txt" ]; then
+  echo "coverage: a build failed, so no figure is reported"
+  exit 1
+fi
 
 # report: RTL files only
 verilator_coverage --write-info "$build/coverage.info" "$build"/data/*.dat >/dev/null || {
