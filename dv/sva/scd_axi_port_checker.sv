@@ -52,6 +52,8 @@ module scd_axi_port_checker #(
     input logic [  `SCD_ROB_SLOTS-1:0] reserved,
     input logic [  `SCD_ROB_SLOTS-1:0] filled,
     input logic                        rob_write,
+    input logic                        fold_held,
+    input logic [ `SCD_ROB_SLOT_W-1:0] fold_slot,
     // queues
     input logic                        hold_push,
     input logic                        hold_ready,
@@ -150,6 +152,10 @@ module scd_axi_port_checker #(
   a_filled_subset :
   assert property ((filled & ~reserved) == '0);
 
+  // A WRAP read from an upper half keeps its first line until the last beat.
+  a_fold_slot_held :
+  assert property (fold_held |-> reserved[fold_slot] && filled[fold_slot]);
+
   // A slot is offered only while one is free.
   a_space_when_free :
   assert property (rob_space == !(&reserved));
@@ -210,6 +216,8 @@ bind scd_axi_port scd_axi_port_checker #(
     .reserved       (u_rd_ret.reserved_reg),
     .filled         (u_rd_ret.filled_reg),
     .rob_write      (u_rd_ret.rob_write),
+    .fold_held      (u_rd_ret.started_reg && u_rd_ret.cur_fold_reg),
+    .fold_slot      (u_rd_ret.fold_slot_reg),
     .hold_push      (u_rd_ret.hold_push),
     .hold_ready     (u_rd_ret.hold_ready),
     .line_push      (u_wr.u_line_fifo.s_valid),

@@ -101,6 +101,7 @@ module scd_axi_port #(
   wire [ WRAP_W-1:0] burst_beat;
   wire [ WRAP_W-1:0] burst_wrap;
   wire [  LEN_W-1:0] burst_len;
+  wire               burst_fold;
   wire [  TAG_W-1:0] burst_tag;
 
   wire               rob_space;
@@ -138,6 +139,7 @@ module scd_axi_port #(
       .m_burst_beat (burst_beat),
       .m_burst_wrap (burst_wrap),
       .m_burst_len  (burst_len),
+      .m_burst_fold (burst_fold),
       .rob_space    (rob_space),
       .rd_valid     (rd_valid),
       .rd_addr      (rd_addr),
@@ -166,6 +168,7 @@ module scd_axi_port #(
       .s_burst_beat  (burst_beat),
       .s_burst_wrap  (burst_wrap),
       .s_burst_len   (burst_len),
+      .s_burst_fold  (burst_fold),
       .rob_alloc     (rd_grant),
       .rob_alloc_tag (rd_tag),
       .rob_alloc_last(rd_last),

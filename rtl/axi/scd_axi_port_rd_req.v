@@ -31,6 +31,7 @@ module scd_axi_port_rd_req #(
     output wire [          WRAP_W-1:0] m_burst_beat,
     output wire [          WRAP_W-1:0] m_burst_wrap,
     output wire [  `SCD_AXI_LEN_W-1:0] m_burst_len,
+    output wire                        m_burst_fold,
     // read line candidate
     input  wire                        rob_space,
     output wire                        rd_valid,
@@ -79,6 +80,7 @@ module scd_axi_port_rd_req #(
   assign m_burst_beat  = s_axi_araddr[BEAT_LSB+WRAP_W-1:BEAT_LSB];
   assign m_burst_wrap  = ar_wrap[WRAP_W-1:0];
   assign m_burst_len   = s_axi_arlen;
+  assign m_burst_fold  = !ar_error && s_axi_araddr[BEAT_LSB] && !ar_wrap[BEAT_W-1] && ar_wrap[1];
 
   // ==========================================================================
   // Split queue
@@ -133,6 +135,7 @@ module scd_axi_port_rd_req #(
   reg  [ LEN_W-1:0] cur_rem_reg;
   reg  [ QOS_W-1:0] cur_qos_reg;
   reg  [ TAG_W-1:0] cur_tag_reg;
+  reg               cur_first_reg;
 
   wire              queue_busy = cur_active_reg || split_valid;
   wire              take_queue = !cur_active_reg && split_valid;
@@ -148,9 +151,12 @@ module scd_axi_port_rd_req #(
   reg [ LEN_W-1:0] src_rem;
   reg [ QOS_W-1:0] src_qos;
   reg [ TAG_W-1:0] src_tag;
+  reg              src_first;
 
   always @(*) begin
+    src_first = 1'b1;
     if (cur_active_reg) begin
+      src_first = cur_first_reg;
       src_valid = 1'b1;
       src_page  = cur_page_reg;
       src_beat  = cur_beat_reg;
@@ -182,14 +188,17 @@ module scd_axi_port_rd_req #(
   // ==========================================================================
   // A visit covers one beat, or two when the next beat of the burst falls in
   // the same line. An upper half is followed by its lower half only in a
-  // two-beat wrap. A longer wrap that starts on an upper half comes back to
-  // its first line for the last beat, which is a second visit.
+  // two-beat wrap. A longer wrap that starts on an upper half ends on the
+  // lower half of the same line, so its first visit also counts the last beat
+  // and the line is read once.
   wire              two_beat_wrap = (src_wrap[BEAT_W-1:1] == {(BEAT_W - 1) {1'b0}});
+  wire              long_wrap = !src_wrap[BEAT_W-1] && src_wrap[1];
+  wire              fold = src_first && src_beat[0] && long_wrap;
   wire              pair = (src_rem != {LEN_W{1'b0}}) && (!src_beat[0] || two_beat_wrap);
   wire              visit_last = (src_rem == {LEN_W{1'b0}}) || (pair && (src_rem == 8'd1));
   wire [BEAT_W-1:0] beat_step = src_beat + (pair ? 7'd2 : 7'd1);
   wire [BEAT_W-1:0] beat_next = (src_beat & ~src_wrap) | (beat_step & src_wrap);
-  wire [ LEN_W-1:0] rem_next = src_rem - (pair ? 8'd2 : 8'd1);
+  wire [ LEN_W-1:0] rem_next = src_rem - ((pair || fold) ? 8'd2 : 8'd1);
 
   assign rd_valid = src_valid && rob_space;
   assign rd_addr  = {src_page, src_beat[BEAT_W-1:1]};
@@ -209,6 +218,7 @@ module scd_axi_port_rd_req #(
       cur_rem_reg    <= {LEN_W{1'b0}};
       cur_qos_reg    <= {QOS_W{1'b0}};
       cur_tag_reg    <= {TAG_W{1'b0}};
+      cur_first_reg  <= 1'b0;
     end else if (rd_grant) begin
       cur_active_reg <= !visit_last;
       cur_page_reg   <= src_page;
@@ -217,6 +227,7 @@ module scd_axi_port_rd_req #(
       cur_rem_reg    <= rem_next;
       cur_qos_reg    <= src_qos;
       cur_tag_reg    <= src_tag;
+      cur_first_reg  <= 1'b0;
     end else if (src_valid) begin
       cur_active_reg <= 1'b1;
       cur_page_reg   <= src_page;
@@ -225,6 +236,7 @@ module scd_axi_port_rd_req #(
       cur_rem_reg    <= src_rem;
       cur_qos_reg    <= src_qos;
       cur_tag_reg    <= src_tag;
+      cur_first_reg  <= src_first;
     end
   end
 

@@ -20,6 +20,7 @@ module scd_axi_port_rd_ret #(
     input  wire [         WRAP_W-1:0] s_burst_beat,
     input  wire [         WRAP_W-1:0] s_burst_wrap,
     input  wire [ `SCD_AXI_LEN_W-1:0] s_burst_len,
+    input  wire                       s_burst_fold,
     // slot reservation, one per line visit, tagged with its burst
     input  wire                       rob_alloc,
     input  wire [          TAG_W-1:0] rob_alloc_tag,
@@ -93,6 +94,7 @@ module scd_axi_port_rd_ret #(
 
   reg [BURSTS-1:0] live_reg;
   reg [BURSTS-1:0] error_reg;
+  reg [BURSTS-1:0] fold_reg;
   reg [BURSTS-1:0] alloc_done_reg;
   reg [BURSTS-1:0] got_slot_reg;
   reg [BURSTS-1:0] tail_of_id_reg;
@@ -174,11 +176,14 @@ module scd_axi_port_rd_ret #(
   reg [SLOT_W-1:0] cur_slot_reg;
   reg [WRAP_W-1:0] cur_beat_reg;
   reg [LEN_W-1:0] rem_reg;
+  reg cur_fold_reg;
+  reg [SLOT_W-1:0] fold_slot_reg;
 
   wire head_valid = started_reg || pick_valid;
   wire [TAG_W-1:0] head_tag = started_reg ? cur_tag_reg : pick_tag;
   wire [ID_W-1:0] head_id = started_reg ? cur_id_reg : id_reg[ID_W*pick_tag+:ID_W];
   wire head_error = started_reg ? cur_error_reg : error_reg[pick_tag];
+  wire head_fold = started_reg ? cur_fold_reg : fold_reg[pick_tag];
   wire [WRAP_W-1:0] head_wrap = started_reg ? cur_wrap_reg : wrap_reg[WRAP_W*pick_tag+:WRAP_W];
   wire [SLOT_W-1:0] owed_slot = started_reg ? cur_slot_reg :
                                 first_slot_reg[SLOT_W*pick_tag+:SLOT_W];
@@ -209,8 +214,25 @@ module scd_axi_port_rd_ret #(
   wire take = rob_issue || bypass;
   wire two_beat_wrap = (head_wrap[WRAP_W-1:1] == {(WRAP_W - 1) {1'b0}});
   wire visit_end = !head_error && (beat_last || (cur_beat[0] && !two_beat_wrap));
-  wire release_slot = take && visit_end;
+
+  // A folded burst keeps the slot of its first line past the first beat and
+  // comes back to it for the last beat, which is the lower half of that line.
+  wire fold_first = !started_reg && head_fold;
+  wire fold_return = head_fold && (cur_rem == {{(LEN_W - 1) {1'b0}}, 1'b1});
+  wire release_slot = take && visit_end && !fold_first;
   wire retire = take && beat_last;
+
+  reg [SLOT_W-1:0] slot_after;
+
+  always @(*) begin
+    if (fold_return) begin
+      slot_after = fold_slot_reg;
+    end else if (visit_end) begin
+      slot_after = slot_next_reg[SLOT_W*owed_slot+:SLOT_W];
+    end else begin
+      slot_after = owed_slot;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -222,15 +244,21 @@ module scd_axi_port_rd_ret #(
       cur_slot_reg  <= {SLOT_W{1'b0}};
       cur_beat_reg  <= {WRAP_W{1'b0}};
       rem_reg       <= {LEN_W{1'b0}};
+      cur_fold_reg  <= 1'b0;
+      fold_slot_reg <= {SLOT_W{1'b0}};
     end else if (take) begin
       started_reg   <= !beat_last;
       cur_tag_reg   <= head_tag;
       cur_id_reg    <= head_id;
       cur_error_reg <= head_error;
       cur_wrap_reg  <= head_wrap;
-      cur_slot_reg  <= visit_end ? slot_next_reg[SLOT_W*owed_slot+:SLOT_W] : owed_slot;
+      cur_slot_reg  <= slot_after;
       cur_beat_reg  <= beat_next;
       rem_reg       <= cur_rem - 1'b1;
+      cur_fold_reg  <= head_fold;
+      if (fold_first) begin
+        fold_slot_reg <= owed_slot;
+      end
     end
   end
 
@@ -301,6 +329,7 @@ module scd_axi_port_rd_ret #(
       head_ptr_reg   <= {(TAG_W + 1) {1'b0}};
       live_reg       <= {BURSTS{1'b0}};
       error_reg      <= {BURSTS{1'b0}};
+      fold_reg       <= {BURSTS{1'b0}};
       alloc_done_reg <= {BURSTS{1'b0}};
       got_slot_reg   <= {BURSTS{1'b0}};
       tail_of_id_reg <= {BURSTS{1'b0}};
@@ -356,6 +385,7 @@ module scd_axi_port_rd_ret #(
       if (push) begin
         live_reg[tail_index] <= 1'b1;
         error_reg[tail_index] <= s_burst_error;
+        fold_reg[tail_index] <= s_burst_fold;
         tail_of_id_reg[tail_index] <= 1'b1;
         has_pred_reg[tail_index] <= |id_match;
         pred_reg[TAG_W*tail_index+:TAG_W] <= match_tag;

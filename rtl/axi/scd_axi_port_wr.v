@@ -135,6 +135,9 @@ module scd_axi_port_wr #(
   reg               pair_reg;
   reg  [DATA_W-1:0] held_data_reg;
   reg  [STRB_W-1:0] held_strb_reg;
+  reg               fold_reg;
+  reg  [DATA_W-1:0] fold_data_reg;
+  reg  [STRB_W-1:0] fold_strb_reg;
 
   wire [BEAT_W-1:0] cur_beat = started_reg ? beat_reg : head_beat;
   wire [ LEN_W-1:0] cur_rem = started_reg ? rem_reg : head_len;
@@ -148,6 +151,12 @@ module scd_axi_port_wr #(
   wire              two_beat_wrap = (head_wrap[BEAT_W-1:1] == {(BEAT_W - 1) {1'b0}});
   wire              pair_first = !beat_last && (!upper || two_beat_wrap);
 
+  // A longer wrap that starts on an upper half ends on the lower half of the
+  // same line. The first beat is kept aside and joins the last beat, so the
+  // line is written once and no other master sees half of it.
+  wire              long_wrap = !head_wrap[BEAT_W-1] && head_wrap[1];
+  wire              fold_first = !started_reg && upper && long_wrap && !head_error;
+
   // Lanes below an unaligned INCR start address are never written.
   wire [STRB_W-1:0] first_lanes = {STRB_W{1'b1}} << head_offset;
   wire [STRB_W-1:0] strb = started_reg ? s_axi_wstrb : (s_axi_wstrb & first_lanes);
@@ -156,7 +165,7 @@ module scd_axi_port_wr #(
   assign s_axi_wready = rst_n && head_valid && line_ready;
 
   wire w_handshake = s_axi_wvalid && s_axi_wready;
-  wire push_line = w_handshake && !head_error && !pair_first;
+  wire push_line = w_handshake && !head_error && !pair_first && !fold_first;
   wire push_null = w_handshake && head_error && beat_last;
 
   assign head_pop = w_handshake && beat_last;
@@ -167,11 +176,13 @@ module scd_axi_port_wr #(
       beat_reg    <= {BEAT_W{1'b0}};
       rem_reg     <= {LEN_W{1'b0}};
       pair_reg    <= 1'b0;
+      fold_reg    <= 1'b0;
     end else if (w_handshake) begin
       started_reg <= !beat_last;
       beat_reg    <= beat_next;
       rem_reg     <= cur_rem - 1'b1;
       pair_reg    <= pair_first && !head_error;
+      fold_reg    <= fold_first || (fold_reg && !beat_last);
     end
   end
 
@@ -182,13 +193,22 @@ module scd_axi_port_wr #(
     end
   end
 
+  always @(posedge clk) begin
+    if (w_handshake && fold_first) begin
+      fold_data_reg <= s_axi_wdata;
+      fold_strb_reg <= strb;
+    end
+  end
+
   // ==========================================================================
   // Line queue
   // ==========================================================================
   // An error burst leaves a null entry behind its last beat, so its B keeps
   // its place behind the lines of older bursts.
-  wire [STRB_W-1:0] other_strb = pair_reg ? held_strb_reg : {STRB_W{1'b0}};
-  wire [LINE_W-1:0] line_data = upper ? {s_axi_wdata, held_data_reg} : {held_data_reg, s_axi_wdata};
+  wire [STRB_W-1:0] other_strb = fold_reg && beat_last ? fold_strb_reg :
+                                  pair_reg ? held_strb_reg : {STRB_W{1'b0}};
+  wire [DATA_W-1:0] other_data = fold_reg && beat_last ? fold_data_reg : held_data_reg;
+  wire [LINE_W-1:0] line_data = upper ? {s_axi_wdata, held_data_reg} : {other_data, s_axi_wdata};
   wire [MASK_W-1:0] line_mask = upper ? {strb, other_strb} : {other_strb, strb};
   wire [LADDR_W-1:0] line_addr = {head_page, cur_beat[BEAT_W-1:1]};
 

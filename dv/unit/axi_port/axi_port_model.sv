@@ -108,45 +108,48 @@ package axi_port_model_pkg;
   // ==========================================================================
   // Expected read behaviour
   // ==========================================================================
-  // Two beats that follow each other in the burst and fall in one line are
-  // one line read, or one line write.
-  function automatic int group_size(ax_t ax, int i);
+  // Every line of a burst is requested once. A read line is requested in the
+  // order of its first beat, and a write line once its last beat is in.
+  function automatic logic [LINE_ADDR_W-1:0] beat_line(ax_t ax, int i);
+    return LINE_ADDR_W'(beat_address(ax, i) / 64);
+  endfunction
+
+  function automatic int first_beat_of_line(ax_t ax, int i);
+    for (int k = 0; k < i; k++) begin
+      if (beat_line(ax, k) == beat_line(ax, i)) return k;
+    end
+    return i;
+  endfunction
+
+  function automatic int last_beat_of_line(ax_t ax, int i);
     int n = int'(ax.len) + 1;
-    if (i + 1 < n && beat_address(ax, i + 1) / 64 == beat_address(ax, i) / 64) return 2;
-    return 1;
+    for (int k = n - 1; k > i; k--) begin
+      if (beat_line(ax, k) == beat_line(ax, i)) return k;
+    end
+    return i;
   endfunction
 
   function automatic void expect_read(ax_t ax, int salt, int poison_rate, ref rbeat_t beats[$],
                                       ref logic [LINE_ADDR_W-1:0] lines[$]);
     int n = int'(ax.len) + 1;
     bit err = burst_error(ax);
-    int i = 0;
-    while (i < n) begin
+    for (int i = 0; i < n; i++) begin
       rbeat_t b;
       b.last = (i == n - 1);
       if (err) begin
         b.data = '0;
         b.resp = RESP_SLVERR;
         b.check_data = 0;
-        beats.push_back(b);
-        i++;
       end else begin
-        longint unsigned a = beat_address(ax, i);
-        logic [LINE_ADDR_W-1:0] line = LINE_ADDR_W'(a / 64);
-        int take = group_size(ax, i);
+        logic [LINE_ADDR_W-1:0] line = beat_line(ax, i);
         logic [LINE_W-1:0] ld = line_data(line, salt);
-        bit poison = line_poison(line, salt, poison_rate);
-        lines.push_back(line);
-        for (int k = 0; k < take; k++) begin
-          int half = (beat_address(ax, i + k) / 32) % 2;
-          b.data = ld[DATA_W*half+:DATA_W];
-          b.resp = poison ? RESP_SLVERR : RESP_OKAY;
-          b.last = (i + k == n - 1);
-          b.check_data = 1;
-          beats.push_back(b);
-        end
-        i += take;
+        int half = (beat_address(ax, i) / 32) % 2;
+        if (first_beat_of_line(ax, i) == i) lines.push_back(line);
+        b.data = ld[DATA_W*half+:DATA_W];
+        b.resp = line_poison(line, salt, poison_rate) ? RESP_SLVERR : RESP_OKAY;
+        b.check_data = 1;
       end
+      beats.push_back(b);
     end
   endfunction
 
@@ -155,26 +158,24 @@ package axi_port_model_pkg;
   // ==========================================================================
   function automatic void expect_write(ax_t ax, wbeat_t wbeats[$], ref line_t lines[$]);
     int n = int'(ax.len) + 1;
-    int i = 0;
     if (burst_error(ax)) return;
-    while (i < n) begin
+    for (int i = 0; i < n; i++) begin
       line_t l;
-      longint unsigned a = beat_address(ax, i);
-      int take = group_size(ax, i);
-      l.addr = LINE_ADDR_W'(a / 64);
+      if (last_beat_of_line(ax, i) != i) continue;
+      l.addr = beat_line(ax, i);
       l.mask = '0;
       l.data = '0;
-      for (int k = 0; k < take; k++) begin
-        longint unsigned ak = beat_address(ax, i + k);
+      for (int k = 0; k <= i; k++) begin
+        longint unsigned ak = beat_address(ax, k);
         int half = (ak / 32) % 2;
         logic [STRB_W-1:0] lanes = '1;
+        if (beat_line(ax, k) != l.addr) continue;
         // Bytes below the start address are outside the burst.
-        if (i + k == 0) lanes = lanes << (ak % BEAT_BYTES);
-        l.mask[STRB_W*half+:STRB_W] = wbeats[i+k].strb & lanes;
-        l.data[DATA_W*half+:DATA_W] = wbeats[i+k].data;
+        if (k == 0) lanes = lanes << (ak % BEAT_BYTES);
+        l.mask[STRB_W*half+:STRB_W] = wbeats[k].strb & lanes;
+        l.data[DATA_W*half+:DATA_W] = wbeats[k].data;
       end
       lines.push_back(l);
-      i += take;
     end
   endfunction
 

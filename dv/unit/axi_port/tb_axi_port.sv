@@ -192,6 +192,9 @@ module tb_axi_port;
   longint rline_count = 0;
   longint wline_count = 0;
   longint ar_hs_cycle = 0;
+
+  // line requests in the order they are taken, write flag above the address
+  logic [34:0] line_log[$];
   longint aw_hs_cycle = 0;
 
   task automatic gen_read(ax_t ax);
@@ -446,6 +449,7 @@ module tb_axi_port;
                  ));
           wlines_accepted++;
           wline_count++;
+          line_log.push_back({1'b1, m_line_addr});
         end else begin
           ret_t r;
           logic [33:0] e;
@@ -458,6 +462,7 @@ module tb_axi_port;
           r.due  = cycle + ((m_line_addr == slow_line) ? slow_delay : urange(ret_min, ret_max));
           pend.push_back(r);
           rline_count++;
+          line_log.push_back({1'b0, m_line_addr});
         end
       end
       m_line_ready <= responder_on && chance(line_ready_pct);
@@ -690,6 +695,55 @@ module tb_axi_port;
     ax.len = 8'd3;
     gen_write(ax, 1);
     wait_idle("single write");
+
+    // ------------------------------------------------------------------------
+    // WRAP of 8 beats from an upper half
+    // ------------------------------------------------------------------------
+    // Beats 5, 6, 7, 0, 1, 2, 3, 4 of a 256-byte block cover lines 2, 3, 0
+    // and 1 and come back to line 2. Reads ask for lines in the order of
+    // their first beat, writes once the last beat of a line is in, and no
+    // line is asked for twice.
+    begin
+      logic [33:0] block;
+      logic [34:0] order[$];
+      ax = base_ax(6);
+      ax.lock = 0;
+      ax.burst = BURST_WRAP;
+      ax.len = 8'd7;
+      ax.addr[11:0] = 12'h4a0;
+      block = ax.addr[39:6] & ~34'h3;
+      for (int variant = 0; variant < 2; variant++) begin
+        if (variant == 1) begin
+          set_stress();
+          slow_line  = block + 34'd2;
+          slow_delay = 200;
+        end
+        line_log.delete();
+        gen_read(ax);
+        wait_idle("wrap read");
+        gen_write(ax, 0);
+        wait_idle("wrap write");
+        order = '{
+            {1'b0, block + 34'd2},
+            {1'b0, block + 34'd3},
+            {1'b0, block},
+            {1'b0, block + 34'd1},
+            {1'b1, block + 34'd3},
+            {1'b1, block},
+            {1'b1, block + 34'd1},
+            {1'b1, block + 34'd2}
+        };
+        if (line_log.size() != order.size())
+          fail($sformatf(
+               "wrap from an upper half made %0d line requests, expected 8", line_log.size()));
+        foreach (order[i]) begin
+          if (i < line_log.size() && line_log[i] !== order[i])
+            fail($sformatf("wrap line request %0d was %h, expected %h", i, line_log[i], order[i]));
+        end
+      end
+      slow_line = '1;
+      set_fast();
+    end
 
     // ------------------------------------------------------------------------
     // Per-ID return order around a slow line
