@@ -333,11 +333,33 @@ and resumes when the request drops.
 ----------
 
 The ports accept INCR and WRAP bursts of the full width (AxSIZE = 5). Each
-burst is split into 64-byte lines, at most 64 for a 4 KB INCR burst. A read
-line is always read whole, and a write line carries a byte mask built from
-the burst's addresses and WSTRB. A write line with every mask bit set is a
-full write, and any other is a partial write, which becomes a
-read-modify-write while ECC is on.
+burst is split into 64-byte lines, at most 64 for a 4 KB INCR burst, and
+each line of a burst is requested exactly once. A read line is always read
+whole, and a write line carries a byte mask built from the burst's
+addresses and WSTRB. A read line is requested in the order of the first
+beat that falls in it, and a write line once its last beat has been taken
+on W. For INCR bursts and for WRAP bursts that start in the lower half of a
+line, both rules give the address order of the burst. A write line with
+every mask bit set is a full write, and any other is a partial write, which
+becomes a read-modify-write while ECC is on.
+
+A WRAP burst of 4, 8 or 16 beats that starts in the upper half of a line
+wraps back to the lower half of that line for its last beat. The read of
+that line serves both beats, and the port keeps the line until the last
+beat has been sent. The first beat of such a write is held until the last
+beat has arrived, and the line is then written once. Another master
+therefore never sees a line whose halves come from different writes. The
+table below gives the line requests of an 8-beat WRAP burst that starts at
+beat 5 of its 256-byte block (byte offset 0xA0).
+
+==========  ======================  ======================
+Request     Read line (in block)    Write line (in block)
+==========  ======================  ======================
+1           2                       3
+2           3                       0
+3           0                       1
+4           1                       2
+==========  ======================  ======================
 
 The following bursts are answered with SLVERR and never hang:
 
