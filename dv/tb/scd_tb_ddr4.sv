@@ -260,6 +260,16 @@ package scd_tb_ddr4_pkg;
       endcase
     endfunction
 
+    // Longest REF interval: eight postponed REFs in 1x mode, 16 of tREFI/2
+    // in 2x and 32 of tREFI/4 in 4x, plus the interval of the REF itself.
+    function longint ref_limit_ck();
+      case (cfg.fgr)
+        1: return 17 * longint'(refi_ck());
+        2: return 33 * longint'(refi_ck());
+        default: return 9 * longint'(refi_ck());
+      endcase
+    endfunction
+
     function int rfc_ck();
       case (cfg.fgr)
         1: return cfg.trfc2;
@@ -749,11 +759,11 @@ package scd_tb_ddr4_pkg;
 
     function void check_refresh();
       for (int r = 0; r < cfg.ranks(); r++) begin
-        if (cfg.ref_en && init_step[r] == INIT_DONE) errm.check_refresh(now, r, sr[r], refi_ck());
+        if (cfg.ref_en && init_step[r] == INIT_DONE) errm.check_refresh(now, r, sr[r], ref_limit_ck());
         if (!cfg.ref_en || init_step[r] != INIT_DONE || sr[r] || ref_overdue[r]) continue;
-        if (now - last_ref_t[r] > 9 * longint'(refi_ck())) begin
+        if (now - last_ref_t[r] > ref_limit_ck()) begin
           ref_overdue[r] = 1;
-          fail(r, $sformatf("no REF for %0d CK (9 x tREFI = %0d)", now - last_ref_t[r], 9 * refi_ck()));
+          fail(r, $sformatf("no REF for %0d CK (limit %0d)", now - last_ref_t[r], ref_limit_ck()));
         end
       end
     endfunction

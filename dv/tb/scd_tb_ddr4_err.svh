@@ -291,15 +291,15 @@
       end
     endfunction
 
-    function void check_refresh(longint now, int r, bit rank_sr, int refi);
+    function void check_refresh(longint now, int r, bit rank_sr, longint limit);
       if (now % 64 != 0) return;
       for (int d = 0; d < DEVICES; d++) begin
         if (refresh_failed[r][d] || dv_last_ref[r][d] == NEVER) continue;
         if (rank_sr && !dv_pd[r][d]) continue;
-        if (now - dv_last_ref[r][d] > 9 * longint'(refi)) begin
+        if (now - dv_last_ref[r][d] > limit) begin
           refresh_failed[r][d] = 1;
-          fail(now, r, $sformatf("device %0d has had no REF for %0d CK (9 x tREFI = %0d)%s", d,
-                                 now - dv_last_ref[r][d], 9 * refi, dv_pd[r][d] ? ", it dropped the SRE" : ""));
+          fail(now, r, $sformatf("device %0d has had no REF for %0d CK (limit %0d)%s", d,
+                                 now - dv_last_ref[r][d], limit, dv_pd[r][d] ? ", it dropped the SRE" : ""));
         end
       end
     endfunction

@@ -244,7 +244,11 @@ module scd_tb_phy #(
           d = dfi_wrdata[p*PW + 72*h +: 72];
           m = dfi_wrdata_mask[p*MW + 9*h +: 9];
           if (h == 0 && wr_flip_at.exists(td)) begin
-            d[8 * wr_flip_at[td] + $urandom % 8] ^= 1'b1;
+            // the bit is drawn once, because a compound assignment may
+            // evaluate its index twice
+            int flip_bit;
+            flip_bit = 8 * wr_flip_at[td] + $urandom % 8;
+            d[flip_bit] ^= 1'b1;
             wr_flip_at.delete(td);
           end
           dram.push_write_beat(bt + h, d, m);
