@@ -91,6 +91,9 @@ listed below.
 ==========================  ===================================================
 Checker                     Assertions
 ==========================  ===================================================
+scd_bank_rules_checker      every command on the slot bus of every bank unit
+                            instance against the DDR4 timing rules of
+                            ``dv/sva/scd_bank_rules.sv`` (section 6)
 scd_err_checker             freeze, mode register restore and recovery bounds
 scd_err_top_checker         no command of another source while frozen, no MRS
                             to a rank with an open bank, every rolled-back
@@ -178,7 +181,10 @@ scrub_rmw_race           default  partial writes racing the scrub of their
                                   line
 scrub_traffic            default  scrubbing under random traffic
 target_stream            both     sequential read streaming target
-target_random            both     random 2:1 traffic target
+target_random            both     random 2:1 traffic target, with the data
+                                  bus time table of the window
+target_random_sweep      both     the traffic of target_random after a fresh
+                                  bring-up for each of 14 firmware settings
 target_latency           default  idle page-hit read latency target
 =======================  =======  ==========================================
 
@@ -281,9 +287,107 @@ read) have no proof yet, as ``dv/known_issues.txt`` lists.
 7 Mutants
 =========
 
-``dv/mutants/mutants.tsv`` holds the deliberate test bugs: one-line faults
-drawn with ``dv/mutants/draw.sh`` on lines picked by ``shuf`` from each
-unit's RTL, half of them on control lines, each with the unit test that
-must catch it. ``dv/mutants/run.sh`` applies each to a copy of the RTL,
-never to the product, and runs its test. A mutant that survives gets a new
-test, or is proved equivalent by ``dv/mutants/equiv.sh`` with eqy.
+``dv/mutants/mutants.tsv`` holds the deliberate test bugs. Each row is a
+one-line fault in the RTL with its id, file, line, old text, new text and
+the unit test that must catch it. ``dv/mutants/run.sh`` applies each row to
+a copy of ``rtl/``, ``dv/`` and ``sw/``, never to the product, builds the
+row's unit testbench with the flags of ``make test`` and runs it with seed 1.
+
+7.1 Drawing Rows
+----------------
+
+``dv/mutants/draw.sh SEED COUNT TEST FILE...`` picks lines of the given
+files with ``shuf`` and applies the first fault operator that fits each
+line. Half of the rows of a draw fall on control lines (conditions, states,
+handshakes), and a unit with fewer control lines than that takes the rest
+from its data lines. New rows are numbered from the highest id in the table,
+so the id of a removed row is never used again. Later draws only add rows.
+
+Rows M31 to M46 were drawn with seed 7 in one run per unit, as listed in
+the following table.
+
+============  =====  ========  ============================
+Rows          Count  Test      Files
+============  =====  ========  ============================
+M31 to M34    4      err       ``rtl/err/scd_err*.v``
+M35 and M36   2      train     ``rtl/train/scd_train*.v``
+M37 and M38   2      drift     ``rtl/train/scd_drift*.v``
+M39 and M40   2      wcrc      ``rtl/common/scd_wcrc.v``
+M41 and M42   2      ecc_log   ``rtl/err/scd_ecc_log.v``
+M43 and M44   2      scrub     ``rtl/err/scd_scrub.v``
+M45 and M46   2      regs      ``rtl/regs/*.v``
+============  =====  ========  ============================
+
+``scd_wcrc`` has no control line, so both of its rows are on data lines,
+and 7 of the 16 rows are on control lines.
+
+7.2 Verdicts
+------------
+
+A row is killed when its test fails, which includes a failed assertion and
+the testbench's cycle watchdog. A build error or the 600-second wall-clock
+limit of ``run.sh`` is no kill. A row that survives gets a new test case in
+its unit testbench, or is proved equivalent by ``dv/mutants/equiv.sh`` and
+listed as ``equivalent:<id>`` in ``dv/known_issues.txt``. At most
+two rows of the whole table can be waived, each listed as ``waived:<id>``
+with its reason. The design is never changed to kill a row.
+
+A row leaves the table only when its mutant no longer builds or its line is
+gone. A line that has only moved is followed, and the row keeps its id with
+the new line number and text. ``run.sh ID...`` runs only the named rows.
+
+7.3 Results
+-----------
+
+The table holds 45 rows. The results per unit test are listed in the
+following table.
+
+==========  ====  ======  ==========
+Test        Rows  Killed  Equivalent
+==========  ====  ======  ==========
+axi_port    4     4       0
+arb_map     3     3       0
+datapath    4     3       1
+dfi         2     1       1
+bank        4     4       0
+sched       4     4       0
+refresh_pm  3     3       0
+init        2     2       0
+regs        5     5       0
+err         4     3       1
+train       2     2       0
+drift       2     1       1
+wcrc        2     2       0
+ecc_log     2     2       0
+scrub       2     2       0
+Total       45    41      4
+==========  ====  ======  ==========
+
+No row is waived. M34 and M38 each add one pass to a loop. The pass of
+M34 in ``scd_err_hist`` only writes bits past the end of its vectors, which
+Verilog ignores, and the guard of the pass of M38 in ``scd_drift_lane``
+never holds because the three-bit measurement count cannot exceed 7. M43
+lets the scrubber's timer run on while traffic is closed, so the timer
+wraps after 2^24 clocks. ``tb_scrub`` kills it by holding traffic closed
+for 2^24 + 100 clocks and expecting the request within 3 clocks of traffic
+opening.
+
+Run one row at a time with two compiler jobs, rows M31 to M46 took 9
+minutes. The scrubber row M43 takes 2.5 minutes, because its test runs for
+2^24 clocks, and the error unit rows take 45 to 120 seconds each. ``make
+mutants`` runs four rows at a time on eight cores, so these rows add about
+3 minutes to it.
+
+7.4 Equivalence Proofs
+----------------------
+
+``dv/mutants/equiv/<id>.ys`` reads the original module as gold and the
+mutated copy as gate, flattened with their memories mapped, and matches
+them by name with Yosys ``equiv_make``. ``equiv_simple -seq 5`` and
+``equiv_induct -seq 5`` must prove every match, which ``equiv_status
+-assert`` checks. A net that the fault itself changes and that reaches no
+output, such as the loop variable of M38, is hidden from the match. The
+eqy sat strategy is not used, because it proved a copy of ``scd_err_hist``
+whose ``rank_sleep`` stays low after SRE equivalent to the original, a
+change that ``equiv_induct`` reports. The proofs take 1 second (M38), 25
+seconds (M34), 70 seconds (M13) and 175 seconds (M16).
