@@ -10,21 +10,21 @@ module scd_bank_rules #(
     parameter AGE_W           = 16,
     parameter TRACK_ONE       = 0
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic [                `SCD_CFG_TIM_W-1:0] cfg_tim,
-    input  logic [                   `SCD_FEAT_W-1:0] cfg_feat,
-    input  logic [                   `SCD_PHASES-1:0] slot_valid,
-    input  logic [        `SCD_PHASES*`SCD_CMD_W-1:0] slot_cmd,
-    input  logic [                   `SCD_PHASES-1:0] slot_rank,
-    input  logic [         `SCD_PHASES*`SCD_BG_W-1:0] slot_bg,
-    input  logic [         `SCD_PHASES*`SCD_BA_W-1:0] slot_ba,
-    input  logic [  `SCD_PHASES*`SCD_DRAM_ADDR_W-1:0] slot_addr,
-    input  logic                                    slot_reset_n,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic [                                `SCD_CFG_TIM_W-1:0] cfg_tim,
+    input  logic [                                   `SCD_FEAT_W-1:0] cfg_feat,
+    input  logic [                                   `SCD_PHASES-1:0] slot_valid,
+    input  logic [                        `SCD_PHASES*`SCD_CMD_W-1:0] slot_cmd,
+    input  logic [                                   `SCD_PHASES-1:0] slot_rank,
+    input  logic [                         `SCD_PHASES*`SCD_BG_W-1:0] slot_bg,
+    input  logic [                         `SCD_PHASES*`SCD_BA_W-1:0] slot_ba,
+    input  logic [                  `SCD_PHASES*`SCD_DRAM_ADDR_W-1:0] slot_addr,
+    input  logic                                                      slot_reset_n,
     input  logic [$clog2(RANKS*`SCD_BANK_GROUPS*BANKS_PER_GROUP)-1:0] watch,
-    output logic [                   `SCD_PHASES-1:0] viol,
-    output logic [                         RANKS-1:0] rank_cke,
-    output logic [                         RANKS-1:0] rank_sr
+    output logic [                                   `SCD_PHASES-1:0] viol,
+    output logic [                                         RANKS-1:0] rank_cke,
+    output logic [                                         RANKS-1:0] rank_sr
 );
 
   // ==========================================================================
@@ -62,21 +62,21 @@ module scd_bank_rules #(
   integer t_xs, t_xsdll, t_zqinit, t_zqcs, t_xpr, t_mrd, t_rtw, t_r2r, t_w2w, t_w2r, t_bl;
 
   always_comb begin
-    t_rcd    = cfg_tim[`SCD_TIM_RCD];
-    t_rp     = cfg_tim[`SCD_TIM_RP];
-    t_ras    = cfg_tim[`SCD_TIM_RAS];
-    t_rc     = cfg_tim[`SCD_TIM_RC];
-    t_rtp    = cfg_tim[`SCD_TIM_RTP];
-    t_wr     = crc_dm ? cfg_tim[`SCD_TIM_WR_CRC_DM] : cfg_tim[`SCD_TIM_WR];
-    t_ccd_s  = cfg_tim[`SCD_TIM_CCD_S];
-    t_ccd_l  = cfg_tim[`SCD_TIM_CCD_L];
-    t_rrd_s  = cfg_tim[`SCD_TIM_RRD_S];
-    t_rrd_l  = cfg_tim[`SCD_TIM_RRD_L];
-    t_wtr_s  = crc_dm ? cfg_tim[`SCD_TIM_WTR_S_CRC_DM] : cfg_tim[`SCD_TIM_WTR_S];
-    t_wtr_l  = crc_dm ? cfg_tim[`SCD_TIM_WTR_L_CRC_DM] : cfg_tim[`SCD_TIM_WTR_L];
-    t_faw    = cfg_tim[`SCD_TIM_FAW];
-    t_rl     = cfg_tim[`SCD_TIM_RL];
-    t_wl     = cfg_tim[`SCD_TIM_WL];
+    t_rcd   = cfg_tim[`SCD_TIM_RCD];
+    t_rp    = cfg_tim[`SCD_TIM_RP];
+    t_ras   = cfg_tim[`SCD_TIM_RAS];
+    t_rc    = cfg_tim[`SCD_TIM_RC];
+    t_rtp   = cfg_tim[`SCD_TIM_RTP];
+    t_wr    = crc_dm ? cfg_tim[`SCD_TIM_WR_CRC_DM] : cfg_tim[`SCD_TIM_WR];
+    t_ccd_s = cfg_tim[`SCD_TIM_CCD_S];
+    t_ccd_l = cfg_tim[`SCD_TIM_CCD_L];
+    t_rrd_s = cfg_tim[`SCD_TIM_RRD_S];
+    t_rrd_l = cfg_tim[`SCD_TIM_RRD_L];
+    t_wtr_s = crc_dm ? cfg_tim[`SCD_TIM_WTR_S_CRC_DM] : cfg_tim[`SCD_TIM_WTR_S];
+    t_wtr_l = crc_dm ? cfg_tim[`SCD_TIM_WTR_L_CRC_DM] : cfg_tim[`SCD_TIM_WTR_L];
+    t_faw   = cfg_tim[`SCD_TIM_FAW];
+    t_rl    = cfg_tim[`SCD_TIM_RL];
+    t_wl    = cfg_tim[`SCD_TIM_WL];
     case (cfg_feat[`SCD_FEAT_FGR])
       `SCD_FGR_2X: t_rfc = cfg_tim[`SCD_TIM_RFC2];
       `SCD_FGR_4X: t_rfc = cfg_tim[`SCD_TIM_RFC4];
@@ -111,111 +111,76 @@ module scd_bank_rules #(
   // ==========================================================================
   // State: the age in CK of the last command of each kind
   // ==========================================================================
-  logic [NBT-1:0] open_reg;
-  logic [AW-1:0] b_act_reg [NBT];
-  logic [AW-1:0] b_pre_reg [NBT];
-  logic [AW-1:0] b_rd_reg  [NBT];
-  logic [AW-1:0] b_wr_reg  [NBT];
-  logic [AW-1:0] b_rda_reg [NBT];
-  logic [AW-1:0] b_wra_reg [NBT];
-  logic [AW-1:0] g_act_reg [NGT];
-  logic [AW-1:0] g_cas_reg [NGT];
-  logic [AW-1:0] g_wr_reg  [NGT];
-  logic [AW-1:0] r_act_reg [RANKS][4];
-  logic [AW-1:0] r_rd_reg  [RANKS];
-  logic [AW-1:0] r_wr_reg  [RANKS];
-  logic [AW-1:0] r_ref_reg [RANKS];
-  logic [AW-1:0] r_srx_reg [RANKS];
-  logic [AW-1:0] r_pdx_reg [RANKS];
-  logic [AW-1:0] r_pde_reg [RANKS];
-  logic [AW-1:0] r_sre_reg [RANKS];
-  logic [AW-1:0] r_mrs_reg [RANKS];
-  logic [AW-1:0] r_zql_reg [RANKS];
-  logic [AW-1:0] r_zqs_reg [RANKS];
-  logic [RANKS-1:0] cke_reg;
-  logic [RANKS-1:0] sr_reg;
-  logic [RANKS-1:0] xpr_reg;
-  logic [RANKS-1:0] first_reg;
-  logic [RANKS-1:0] mpr_reg;
+  typedef struct packed {
+    logic [NBT-1:0]                open;
+    logic [NBT-1:0][AW-1:0]        b_act;
+    logic [NBT-1:0][AW-1:0]        b_pre;
+    logic [NBT-1:0][AW-1:0]        b_rd;
+    logic [NBT-1:0][AW-1:0]        b_wr;
+    logic [NBT-1:0][AW-1:0]        b_rda;
+    logic [NBT-1:0][AW-1:0]        b_wra;
+    logic [NGT-1:0][AW-1:0]        g_act;
+    logic [NGT-1:0][AW-1:0]        g_cas;
+    logic [NGT-1:0][AW-1:0]        g_wr;
+    logic [RANKS-1:0][3:0][AW-1:0] r_act;
+    logic [RANKS-1:0][AW-1:0]      r_rd;
+    logic [RANKS-1:0][AW-1:0]      r_wr;
+    logic [RANKS-1:0][AW-1:0]      r_ref;
+    logic [RANKS-1:0][AW-1:0]      r_srx;
+    logic [RANKS-1:0][AW-1:0]      r_pdx;
+    logic [RANKS-1:0][AW-1:0]      r_pde;
+    logic [RANKS-1:0][AW-1:0]      r_sre;
+    logic [RANKS-1:0][AW-1:0]      r_mrs;
+    logic [RANKS-1:0][AW-1:0]      r_zql;
+    logic [RANKS-1:0][AW-1:0]      r_zqs;
+    logic [RANKS-1:0]              cke;
+    logic [RANKS-1:0]              sr;
+    logic [RANKS-1:0]              xpr;
+    logic [RANKS-1:0]              first;
+    logic [RANKS-1:0]              mpr;
+  } state_t;
 
-  logic [NBT-1:0] open_next;
-  logic [AW-1:0] b_act_next [NBT];
-  logic [AW-1:0] b_pre_next [NBT];
-  logic [AW-1:0] b_rd_next  [NBT];
-  logic [AW-1:0] b_wr_next  [NBT];
-  logic [AW-1:0] b_rda_next [NBT];
-  logic [AW-1:0] b_wra_next [NBT];
-  logic [AW-1:0] g_act_next [NGT];
-  logic [AW-1:0] g_cas_next [NGT];
-  logic [AW-1:0] g_wr_next  [NGT];
-  logic [AW-1:0] r_act_next [RANKS][4];
-  logic [AW-1:0] r_rd_next  [RANKS];
-  logic [AW-1:0] r_wr_next  [RANKS];
-  logic [AW-1:0] r_ref_next [RANKS];
-  logic [AW-1:0] r_srx_next [RANKS];
-  logic [AW-1:0] r_pdx_next [RANKS];
-  logic [AW-1:0] r_pde_next [RANKS];
-  logic [AW-1:0] r_sre_next [RANKS];
-  logic [AW-1:0] r_mrs_next [RANKS];
-  logic [AW-1:0] r_zql_next [RANKS];
-  logic [AW-1:0] r_zqs_next [RANKS];
-  logic [RANKS-1:0] cke_next;
-  logic [RANKS-1:0] sr_next;
-  logic [RANKS-1:0] xpr_next;
-  logic [RANKS-1:0] first_next;
-  logic [RANKS-1:0] mpr_next;
+  // power-up: every bank closed, CKE low, every event long past
+  function automatic state_t power_up();
+    state_t value;
+    value       = '1;
+    value.open  = '0;
+    value.cke   = '0;
+    value.sr    = '0;
+    value.first = '0;
+    value.mpr   = '0;
+    power_up    = value;
+  endfunction
+
+  state_t                  state_reg;
+  state_t                  state_next;
 
   // ==========================================================================
   // Rules, phase by phase
   // ==========================================================================
-  logic [`SCD_CMD_W-1:0] cmd;
-  logic                  rank;
-  integer                grp;
-  integer                bank;
-  logic                  ok;
-  logic                  is_rd;
-  logic                  is_wr;
-  logic                  is_close;
+  logic   [`SCD_CMD_W-1:0] cmd;
+  logic                    rank;
+  integer                  grp;
+  integer                  bank;
+  logic                    ok;
+  logic                    is_rd;
+  logic                    is_wr;
+  logic                    is_close;
 
   always_comb begin
-    open_next  = open_reg;
-    b_act_next = b_act_reg;
-    b_pre_next = b_pre_reg;
-    b_rd_next  = b_rd_reg;
-    b_wr_next  = b_wr_reg;
-    b_rda_next = b_rda_reg;
-    b_wra_next = b_wra_reg;
-    g_act_next = g_act_reg;
-    g_cas_next = g_cas_reg;
-    g_wr_next  = g_wr_reg;
-    r_act_next = r_act_reg;
-    r_rd_next  = r_rd_reg;
-    r_wr_next  = r_wr_reg;
-    r_ref_next = r_ref_reg;
-    r_srx_next = r_srx_reg;
-    r_pdx_next = r_pdx_reg;
-    r_pde_next = r_pde_reg;
-    r_sre_next = r_sre_reg;
-    r_mrs_next = r_mrs_reg;
-    r_zql_next = r_zql_reg;
-    r_zqs_next = r_zqs_reg;
-    cke_next   = cke_reg;
-    sr_next    = sr_reg;
-    xpr_next   = xpr_reg;
-    first_next = first_reg;
-    mpr_next   = mpr_reg;
-    viol       = '0;
+    state_next = state_reg;
+    viol = '0;
 
     for (int p = 0; p < NP; p++) begin
-      cmd      = slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W];
-      rank     = (RANKS > 1) ? slot_rank[p] : 1'b0;
-      grp      = {rank, slot_bg[p*`SCD_BG_W+:`SCD_BG_W]};
-      bank     = grp * BANKS_PER_GROUP + slot_ba[p*`SCD_BA_W+:`SCD_BA_W];
-      is_rd    = (cmd == `SCD_CMD_RD) || (cmd == `SCD_CMD_RDA);
-      is_wr    = (cmd == `SCD_CMD_WR) || (cmd == `SCD_CMD_WRA);
+      cmd = slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W];
+      rank = (RANKS > 1) ? slot_rank[p] : 1'b0;
+      grp = {rank, slot_bg[p*`SCD_BG_W+:`SCD_BG_W]};
+      bank = grp * BANKS_PER_GROUP + slot_ba[p*`SCD_BA_W+:`SCD_BA_W];
+      is_rd = (cmd == `SCD_CMD_RD) || (cmd == `SCD_CMD_RDA);
+      is_wr = (cmd == `SCD_CMD_WR) || (cmd == `SCD_CMD_WRA);
       is_close = (cmd == `SCD_CMD_REF) || (cmd == `SCD_CMD_ZQCL) || (cmd == `SCD_CMD_ZQCS)
           || (cmd == `SCD_CMD_MRS) || (cmd == `SCD_CMD_SRE);
-      ok       = 1'b1;
+      ok = 1'b1;
 
       if (slot_valid[p]) begin
         // gear-down
@@ -225,89 +190,89 @@ module scd_bank_rules #(
           if (r == rank) begin
             // power exits
             if (cmd == `SCD_CMD_PDX) begin
-              ok &= !cke_next[r] && !sr_next[r];
-              ok &= met(r_pde_next[r], t_cke);
+              ok &= !state_next.cke[r] && !state_next.sr[r];
+              ok &= met(state_next.r_pde[r], t_cke);
             end else if (cmd == `SCD_CMD_SRX) begin
-              ok &= !cke_next[r] && sr_next[r];
-              ok &= met(r_sre_next[r], t_ckesr);
+              ok &= !state_next.cke[r] && state_next.sr[r];
+              ok &= met(state_next.r_sre[r], t_ckesr);
             end else begin
               // every other command
-              ok &= cke_next[r];
-              ok &= met(r_ref_next[r], t_rfc);
-              ok &= met(r_srx_next[r], t_xs);
-              ok &= met(r_pdx_next[r], first_next[r] ? t_xpr : t_xp);
-              ok &= met(r_zql_next[r], t_zqinit);
-              ok &= met(r_zqs_next[r], t_zqcs);
-              ok &= met(r_mrs_next[r], (cmd == `SCD_CMD_MRS) ? t_mrd : t_mod);
+              ok &= state_next.cke[r];
+              ok &= met(state_next.r_ref[r], t_rfc);
+              ok &= met(state_next.r_srx[r], t_xs);
+              ok &= met(state_next.r_pdx[r], state_next.first[r] ? t_xpr : t_xp);
+              ok &= met(state_next.r_zql[r], t_zqinit);
+              ok &= met(state_next.r_zqs[r], t_zqcs);
+              ok &= met(state_next.r_mrs[r], (cmd == `SCD_CMD_MRS) ? t_mrd : t_mod);
             end
 
             // rank closed
             if (is_close) begin
               for (int i = 0; i < NBT; i++) begin
                 if ((bank_at(i) / BPR) == r) begin
-                  ok &= !open_next[i];
-                  ok &= met(b_pre_next[i], t_rp);
-                  ok &= met(b_act_next[i], t_rc);
-                  ok &= met(b_rda_next[i], t_rtp + t_rp);
-                  ok &= met(b_wra_next[i], t_wl + t_bl + t_wr + t_rp);
+                  ok &= !state_next.open[i];
+                  ok &= met(state_next.b_pre[i], t_rp);
+                  ok &= met(state_next.b_act[i], t_rc);
+                  ok &= met(state_next.b_rda[i], t_rtp + t_rp);
+                  ok &= met(state_next.b_wra[i], t_wl + t_bl + t_wr + t_rp);
                 end
               end
             end
 
             // bursts done before CKE low
             if ((cmd == `SCD_CMD_SRE) || (cmd == `SCD_CMD_PDE)) begin
-              ok &= met(r_rd_next[r], t_rl + 5);
-              ok &= met(r_wr_next[r], t_wl + t_bl + t_wr);
-              ok &= met(r_pdx_next[r], t_cke);
-              ok &= met(r_srx_next[r], t_cke);
+              ok &= met(state_next.r_rd[r], t_rl + 5);
+              ok &= met(state_next.r_wr[r], t_wl + t_bl + t_wr);
+              ok &= met(state_next.r_pdx[r], t_cke);
+              ok &= met(state_next.r_srx[r], t_cke);
             end
 
             // activate
             if (cmd == `SCD_CMD_ACT) begin
-              ok &= met(r_act_next[r][0], t_rrd_s);
-              ok &= met(r_act_next[r][3], t_faw);
+              ok &= met(state_next.r_act[r][0], t_rrd_s);
+              ok &= met(state_next.r_act[r][3], t_faw);
             end
 
             // column commands of this rank
             if (is_rd) begin
-              ok &= met(r_rd_next[r], t_ccd_s);
-              ok &= met(r_rd_next[r], 4);
-              ok &= met(r_wr_next[r], t_wl + t_bl + t_wtr_s);
-              ok &= met(r_srx_next[r], t_xsdll);
+              ok &= met(state_next.r_rd[r], t_ccd_s);
+              ok &= met(state_next.r_rd[r], 4);
+              ok &= met(state_next.r_wr[r], t_wl + t_bl + t_wtr_s);
+              ok &= met(state_next.r_srx[r], t_xsdll);
             end
             if (is_wr) begin
-              ok &= met(r_wr_next[r], t_ccd_s);
-              ok &= met(r_wr_next[r], t_bl);
+              ok &= met(state_next.r_wr[r], t_ccd_s);
+              ok &= met(state_next.r_wr[r], t_bl);
             end
 
             // all banks for PREA
             if (cmd == `SCD_CMD_PREA) begin
               for (int i = 0; i < NBT; i++) begin
                 if ((bank_at(i) / BPR) == r) begin
-                  ok &= met(b_act_next[i], t_ras);
-                  ok &= met(b_rd_next[i], t_rtp);
-                  ok &= met(b_wr_next[i], t_wl + t_bl + t_wr);
+                  ok &= met(state_next.b_act[i], t_ras);
+                  ok &= met(state_next.b_rd[i], t_rtp);
+                  ok &= met(state_next.b_wr[i], t_wl + t_bl + t_wr);
                 end
               end
             end
           end else begin
             // rank switches
             if (is_rd) begin
-              ok &= met(r_rd_next[r], 4 + t_r2r);
-              ok &= met(r_wr_next[r], t_wl + t_bl + t_w2r - t_rl);
-              ok &= met(r_wr_next[r], t_wl + t_bl - t_rl);
+              ok &= met(state_next.r_rd[r], 4 + t_r2r);
+              ok &= met(state_next.r_wr[r], t_wl + t_bl + t_w2r - t_rl);
+              ok &= met(state_next.r_wr[r], t_wl + t_bl - t_rl);
             end
-            if (is_wr) ok &= met(r_wr_next[r], t_bl + t_w2w);
+            if (is_wr) ok &= met(state_next.r_wr[r], t_bl + t_w2w);
           end
-          if (is_wr) ok &= met(r_rd_next[r], t_rtw);
+          if (is_wr) ok &= met(state_next.r_rd[r], t_rtw);
         end
 
         // bank group
         for (int i = 0; i < NGT; i++) begin
           if (group_at(i) == grp) begin
-            if (cmd == `SCD_CMD_ACT) ok &= met(g_act_next[i], t_rrd_l);
-            if (is_rd || is_wr) ok &= met(g_cas_next[i], t_ccd_l);
-            if (is_rd) ok &= met(g_wr_next[i], t_wl + t_bl + t_wtr_l);
+            if (cmd == `SCD_CMD_ACT) ok &= met(state_next.g_act[i], t_rrd_l);
+            if (is_rd || is_wr) ok &= met(state_next.g_cas[i], t_ccd_l);
+            if (is_rd) ok &= met(state_next.g_wr[i], t_wl + t_bl + t_wtr_l);
           end
         end
 
@@ -315,24 +280,24 @@ module scd_bank_rules #(
         for (int i = 0; i < NBT; i++) begin
           if (bank_at(i) == bank) begin
             if (cmd == `SCD_CMD_ACT) begin
-              ok &= !open_next[i];
-              ok &= met(b_act_next[i], t_rc);
-              ok &= met(b_pre_next[i], t_rp);
-              ok &= met(b_rda_next[i], t_rtp + t_rp);
-              ok &= met(b_wra_next[i], t_wl + t_bl + t_wr + t_rp);
+              ok &= !state_next.open[i];
+              ok &= met(state_next.b_act[i], t_rc);
+              ok &= met(state_next.b_pre[i], t_rp);
+              ok &= met(state_next.b_rda[i], t_rtp + t_rp);
+              ok &= met(state_next.b_wra[i], t_wl + t_bl + t_wr + t_rp);
             end
             if (is_rd) begin
-              ok &= open_next[i] || mpr_next[rank];
-              if (!mpr_next[rank]) ok &= met(b_act_next[i], t_rcd);
+              ok &= state_next.open[i] || state_next.mpr[rank];
+              if (!state_next.mpr[rank]) ok &= met(state_next.b_act[i], t_rcd);
             end
             if (is_wr) begin
-              ok &= open_next[i];
-              ok &= met(b_act_next[i], t_rcd);
+              ok &= state_next.open[i];
+              ok &= met(state_next.b_act[i], t_rcd);
             end
             if (cmd == `SCD_CMD_PRE) begin
-              ok &= met(b_act_next[i], t_ras);
-              ok &= met(b_rd_next[i], t_rtp);
-              ok &= met(b_wr_next[i], t_wl + t_bl + t_wr);
+              ok &= met(state_next.b_act[i], t_ras);
+              ok &= met(state_next.b_rd[i], t_rtp);
+              ok &= met(state_next.b_wr[i], t_wl + t_bl + t_wr);
             end
           end
         end
@@ -344,76 +309,76 @@ module scd_bank_rules #(
         for (int i = 0; i < NBT; i++) begin
           if (bank_at(i) == bank) begin
             if (cmd == `SCD_CMD_ACT) begin
-              open_next[i]  = 1'b1;
-              b_act_next[i] = '0;
-              b_rda_next[i] = OLD;
-              b_wra_next[i] = OLD;
+              state_next.open[i]  = 1'b1;
+              state_next.b_act[i] = '0;
+              state_next.b_rda[i] = OLD;
+              state_next.b_wra[i] = OLD;
             end
-            if (is_rd) b_rd_next[i] = '0;
-            if (is_wr) b_wr_next[i] = '0;
+            if (is_rd) state_next.b_rd[i] = '0;
+            if (is_wr) state_next.b_wr[i] = '0;
             if (cmd == `SCD_CMD_RDA) begin
-              open_next[i]  = 1'b0;
-              b_rda_next[i] = '0;
+              state_next.open[i]  = 1'b0;
+              state_next.b_rda[i] = '0;
             end
             if (cmd == `SCD_CMD_WRA) begin
-              open_next[i]  = 1'b0;
-              b_wra_next[i] = '0;
+              state_next.open[i]  = 1'b0;
+              state_next.b_wra[i] = '0;
             end
             if (cmd == `SCD_CMD_PRE) begin
-              open_next[i]  = 1'b0;
-              b_pre_next[i] = '0;
+              state_next.open[i]  = 1'b0;
+              state_next.b_pre[i] = '0;
             end
           end
           if ((cmd == `SCD_CMD_PREA) && ((bank_at(i) / BPR) == rank)) begin
-            open_next[i]  = 1'b0;
-            b_pre_next[i] = '0;
+            state_next.open[i]  = 1'b0;
+            state_next.b_pre[i] = '0;
           end
         end
         for (int i = 0; i < NGT; i++) begin
           if (group_at(i) == grp) begin
-            if (cmd == `SCD_CMD_ACT) g_act_next[i] = '0;
-            if (is_rd || is_wr) g_cas_next[i] = '0;
-            if (is_wr) g_wr_next[i] = '0;
+            if (cmd == `SCD_CMD_ACT) state_next.g_act[i] = '0;
+            if (is_rd || is_wr) state_next.g_cas[i] = '0;
+            if (is_wr) state_next.g_wr[i] = '0;
           end
         end
         for (int r = 0; r < RANKS; r++) begin
           if (r == rank) begin
             case (cmd)
               `SCD_CMD_ACT: begin
-                r_act_next[r][3] = r_act_next[r][2];
-                r_act_next[r][2] = r_act_next[r][1];
-                r_act_next[r][1] = r_act_next[r][0];
-                r_act_next[r][0] = '0;
+                state_next.r_act[r][3] = state_next.r_act[r][2];
+                state_next.r_act[r][2] = state_next.r_act[r][1];
+                state_next.r_act[r][1] = state_next.r_act[r][0];
+                state_next.r_act[r][0] = '0;
               end
-              `SCD_CMD_RD, `SCD_CMD_RDA: r_rd_next[r] = '0;
-              `SCD_CMD_WR, `SCD_CMD_WRA: r_wr_next[r] = '0;
-              `SCD_CMD_REF:  r_ref_next[r] = '0;
-              `SCD_CMD_ZQCL: r_zql_next[r] = '0;
-              `SCD_CMD_ZQCS: r_zqs_next[r] = '0;
+              `SCD_CMD_RD, `SCD_CMD_RDA: state_next.r_rd[r] = '0;
+              `SCD_CMD_WR, `SCD_CMD_WRA: state_next.r_wr[r] = '0;
+              `SCD_CMD_REF:  state_next.r_ref[r] = '0;
+              `SCD_CMD_ZQCL: state_next.r_zql[r] = '0;
+              `SCD_CMD_ZQCS: state_next.r_zqs[r] = '0;
               `SCD_CMD_MRS: begin
-                r_mrs_next[r] = '0;
+                state_next.r_mrs[r] = '0;
                 if ({slot_bg[p*`SCD_BG_W], slot_ba[p*`SCD_BA_W+:`SCD_BA_W]} == 3'd3)
-                  mpr_next[r] = slot_addr[p*`SCD_DRAM_ADDR_W+2];
+                  state_next.mpr[r] = slot_addr[p*`SCD_DRAM_ADDR_W+2];
               end
               `SCD_CMD_SRE: begin
-                r_sre_next[r] = '0;
-                cke_next[r]   = 1'b0;
-                sr_next[r]    = 1'b1;
+                state_next.r_sre[r] = '0;
+                state_next.cke[r]   = 1'b0;
+                state_next.sr[r]    = 1'b1;
               end
               `SCD_CMD_SRX: begin
-                r_srx_next[r] = '0;
-                cke_next[r]   = 1'b1;
-                sr_next[r]    = 1'b0;
+                state_next.r_srx[r] = '0;
+                state_next.cke[r]   = 1'b1;
+                state_next.sr[r]    = 1'b0;
               end
               `SCD_CMD_PDE: begin
-                r_pde_next[r] = '0;
-                cke_next[r]   = 1'b0;
+                state_next.r_pde[r] = '0;
+                state_next.cke[r]   = 1'b0;
               end
               `SCD_CMD_PDX: begin
-                r_pdx_next[r] = '0;
-                first_next[r] = xpr_next[r];
-                xpr_next[r]   = 1'b0;
-                cke_next[r]   = 1'b1;
+                state_next.r_pdx[r] = '0;
+                state_next.first[r] = state_next.xpr[r];
+                state_next.xpr[r]   = 1'b0;
+                state_next.cke[r]   = 1'b1;
               end
               default: ;
             endcase
@@ -423,102 +388,43 @@ module scd_bank_rules #(
 
       // one CK passes
       for (int b = 0; b < NBT; b++) begin
-        b_act_next[b] = older(b_act_next[b]);
-        b_pre_next[b] = older(b_pre_next[b]);
-        b_rd_next[b]  = older(b_rd_next[b]);
-        b_wr_next[b]  = older(b_wr_next[b]);
-        b_rda_next[b] = older(b_rda_next[b]);
-        b_wra_next[b] = older(b_wra_next[b]);
+        state_next.b_act[b] = older(state_next.b_act[b]);
+        state_next.b_pre[b] = older(state_next.b_pre[b]);
+        state_next.b_rd[b]  = older(state_next.b_rd[b]);
+        state_next.b_wr[b]  = older(state_next.b_wr[b]);
+        state_next.b_rda[b] = older(state_next.b_rda[b]);
+        state_next.b_wra[b] = older(state_next.b_wra[b]);
       end
       for (int g = 0; g < NGT; g++) begin
-        g_act_next[g] = older(g_act_next[g]);
-        g_cas_next[g] = older(g_cas_next[g]);
-        g_wr_next[g]  = older(g_wr_next[g]);
+        state_next.g_act[g] = older(state_next.g_act[g]);
+        state_next.g_cas[g] = older(state_next.g_cas[g]);
+        state_next.g_wr[g]  = older(state_next.g_wr[g]);
       end
       for (int r = 0; r < RANKS; r++) begin
-        for (int i = 0; i < 4; i++) r_act_next[r][i] = older(r_act_next[r][i]);
-        r_rd_next[r]  = older(r_rd_next[r]);
-        r_wr_next[r]  = older(r_wr_next[r]);
-        r_ref_next[r] = older(r_ref_next[r]);
-        r_srx_next[r] = older(r_srx_next[r]);
-        r_pdx_next[r] = older(r_pdx_next[r]);
-        r_pde_next[r] = older(r_pde_next[r]);
-        r_sre_next[r] = older(r_sre_next[r]);
-        r_mrs_next[r] = older(r_mrs_next[r]);
-        r_zql_next[r] = older(r_zql_next[r]);
-        r_zqs_next[r] = older(r_zqs_next[r]);
+        for (int i = 0; i < 4; i++) state_next.r_act[r][i] = older(state_next.r_act[r][i]);
+        state_next.r_rd[r]  = older(state_next.r_rd[r]);
+        state_next.r_wr[r]  = older(state_next.r_wr[r]);
+        state_next.r_ref[r] = older(state_next.r_ref[r]);
+        state_next.r_srx[r] = older(state_next.r_srx[r]);
+        state_next.r_pdx[r] = older(state_next.r_pdx[r]);
+        state_next.r_pde[r] = older(state_next.r_pde[r]);
+        state_next.r_sre[r] = older(state_next.r_sre[r]);
+        state_next.r_mrs[r] = older(state_next.r_mrs[r]);
+        state_next.r_zql[r] = older(state_next.r_zql[r]);
+        state_next.r_zqs[r] = older(state_next.r_zqs[r]);
       end
     end
   end
 
-  assign rank_cke  = cke_next;
-  assign rank_sr   = sr_next;
+  assign rank_cke = state_next.cke;
+  assign rank_sr  = state_next.sr;
 
   // ==========================================================================
   // Registers; a DRAM reset returns every device to its power-up state
   // ==========================================================================
   always_ff @(posedge clk) begin
-    if (!rst_n || !slot_reset_n) begin
-      open_reg  <= '0;
-      cke_reg   <= '0;
-      sr_reg    <= '0;
-      xpr_reg   <= '1;
-      first_reg <= '0;
-      mpr_reg   <= '0;
-      for (int b = 0; b < NBT; b++) begin
-        b_act_reg[b] <= OLD;
-        b_pre_reg[b] <= OLD;
-        b_rd_reg[b]  <= OLD;
-        b_wr_reg[b]  <= OLD;
-        b_rda_reg[b] <= OLD;
-        b_wra_reg[b] <= OLD;
-      end
-      for (int g = 0; g < NGT; g++) begin
-        g_act_reg[g] <= OLD;
-        g_cas_reg[g] <= OLD;
-        g_wr_reg[g]  <= OLD;
-      end
-      for (int r = 0; r < RANKS; r++) begin
-        for (int i = 0; i < 4; i++) r_act_reg[r][i] <= OLD;
-        r_rd_reg[r]  <= OLD;
-        r_wr_reg[r]  <= OLD;
-        r_ref_reg[r] <= OLD;
-        r_srx_reg[r] <= OLD;
-        r_pdx_reg[r] <= OLD;
-        r_pde_reg[r] <= OLD;
-        r_sre_reg[r] <= OLD;
-        r_mrs_reg[r] <= OLD;
-        r_zql_reg[r] <= OLD;
-        r_zqs_reg[r] <= OLD;
-      end
-    end else begin
-      open_reg  <= open_next;
-      cke_reg   <= cke_next;
-      sr_reg    <= sr_next;
-      xpr_reg   <= xpr_next;
-      first_reg <= first_next;
-      mpr_reg   <= mpr_next;
-      b_act_reg <= b_act_next;
-      b_pre_reg <= b_pre_next;
-      b_rd_reg  <= b_rd_next;
-      b_wr_reg  <= b_wr_next;
-      b_rda_reg <= b_rda_next;
-      b_wra_reg <= b_wra_next;
-      g_act_reg <= g_act_next;
-      g_cas_reg <= g_cas_next;
-      g_wr_reg  <= g_wr_next;
-      r_act_reg <= r_act_next;
-      r_rd_reg  <= r_rd_next;
-      r_wr_reg  <= r_wr_next;
-      r_ref_reg <= r_ref_next;
-      r_srx_reg <= r_srx_next;
-      r_pdx_reg <= r_pdx_next;
-      r_pde_reg <= r_pde_next;
-      r_sre_reg <= r_sre_next;
-      r_mrs_reg <= r_mrs_next;
-      r_zql_reg <= r_zql_next;
-      r_zqs_reg <= r_zqs_next;
-    end
+    if (!rst_n || !slot_reset_n) state_reg <= power_up();
+    else state_reg <= state_next;
   end
 
 endmodule
