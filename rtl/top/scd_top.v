@@ -1507,6 +1507,9 @@ module scd_top #(
       assign drift_reg_rdata = 32'd0;
       assign drift_reg_hit   = 1'b0;
       assign drift_busy      = {RANKS{1'b0}};
+
+      // drift's inputs have no reader in this build
+      wire unused_drift = &{1'b0, maint_ok, drift_restart, mnt_ready[`SCD_MNT_DRIFT]};
     end
   endgenerate
 
