@@ -316,8 +316,11 @@
     write_line_wait(0, y);
     settle(300);
     crc_pair(x, x, 1, 1);
+    // Two writes of one line go out back to back, so the pulses of devices
+    // 2 and 7 overlap; writes of two lines can be placed too far apart.
     err_alert_max_run = 0;
-    crc_pair(x, y, 2, 7);
+    crc_pair(x, x, 2, 7);
+    crc_pair(x, y, 3, 6);
     if (err_alert_max_run <= 10)
       env.error($sformatf("the two CRC pulses did not overlap past the CRC limit (longest low run %0d CK)", err_alert_max_run));
     run_random(30, 50, 3, 0, 0, 0);
