@@ -90,9 +90,7 @@ whose covering test does not exist yet says so.
        rollback. The MR5 write is in the history, so a fault on it starts
        the recovery again.
      - unit ``tb_err`` (sections parity pulse, stuck, back to back). Top
-       ``alert_back_to_back`` passes. Top ``alert_two_parity`` fails,
-       because the error checker finds a rolled-back write that retired
-       without being issued again
+       ``alert_back_to_back`` and ``alert_two_parity`` pass
    * - DR-10
      - A missing or late read-valid shifts data onto the wrong reads.
      - High
@@ -106,10 +104,9 @@ whose covering test does not exist yet says so.
        after the parity window), unit ``tb_err`` (read recovery, read fatal
        count), top ``fault_rddata_drop``, ``fault_rddata_late``,
        ``fault_rddata_spurious``, ``rd_drop_position``, ``rd_abcd``,
-       ``rd_fault_drain`` and ``rd_fault_rmw``. Top ``rd_persistent`` fails
-       in both builds, because each rollback counts a failure for every
-       outstanding read, so a read of the healthy rank returns SLVERR. Top
-       ``rd_and_alert`` fails with one line wrong
+       ``rd_fault_drain``, ``rd_fault_rmw``, ``rd_persistent`` (a failure
+       is counted only for the read named by the fault, so the healthy
+       rank's reads stay correct) and ``rd_and_alert``
    * - DR-11
      - A parity error on self-refresh entry, or recovery touching a sleeping
        rank.
@@ -120,8 +117,7 @@ whose covering test does not exist yet says so.
        unit takes the exit and decides again about self-refresh.
      - unit ``tb_err`` (asleep rank, SRE in window, SRX in window, PDE in
        window), unit ``tb_refresh_pm`` (self-refresh left by recovery). Top
-       ``alert_pde`` passes. Top ``alert_sre`` fails, because no request
-       completes after the self-refresh exit
+       ``alert_pde`` and ``alert_sre`` pass
    * - DR-12
      - Refresh, power-down, recovery or traffic reaches a rank in MPR mode.
      - High
@@ -137,11 +133,8 @@ whose covering test does not exist yet says so.
        (``maint_abort`` during a measurement, ``maint_ok`` low as in a
        pending self-refresh entry, ``drift_restart`` and a training start
        during a measurement) with the drift checker's one-tap, held-rank and
-       MPR-exit assertions. Top ``alert_pre_mpr`` fails, because the
-       recovery places PRE-all on a rank in MPR mode. Top ``alert_mpr``
-       fails with a read of the parity window delivered. Top
-       ``drift_self_refresh`` fails, because no request completes after a
-       drift update requested during self-refresh entry
+       MPR-exit assertions. Top ``alert_pre_mpr``, ``alert_mpr`` and
+       ``drift_self_refresh`` pass
 
 2 Second Review
 ===============
@@ -167,8 +160,8 @@ fix as built and the test that covers it.
        window, and a parity classification adds the writes and reads of the
        parity window.
      - unit ``tb_err`` (CRC pulse, parity pulse). Top ``alert_par_crc``
-       passes. Top ``alert_crc_overlap`` fails with one CRC error seen at
-       the devices where two were expected, and the cause is not yet known
+       and ``alert_crc_overlap`` (the pulses of devices 2 and 7 overlap
+       into one pulse longer than the CRC limit) pass
    * - R2-2
      - With a read-valid tolerance of one clock, a lost word lets the next
        read's word be taken one clock late for the lost read.
@@ -198,8 +191,7 @@ fix as built and the test that covers it.
        the ports, unmapped.
      - unit ``tb_arb_map`` (init gating), unit ``tb_regs`` (apply before
        initialization and at the safe point), top ``reset_mid_traffic`` and
-       ``reg_apply`` (passes in the default build, fails in the minimal
-       build)
+       ``reg_apply``
    * - R2-5
      - A read ordered before a write to its line is lost and re-issued after
        the write has reached the DRAM, and returns the younger data.
@@ -208,9 +200,8 @@ fix as built and the test that covers it.
        delivered its data or been forwarded, and every rollback returns
        reads with their age, ahead of the younger write.
      - unit ``tb_sched`` and the bound checker of ``scd_sched``. Top
-       ``alert_read_write`` fails, because the read whose RD failed parity
-       was delivered with a dropped lane instead of being discarded and
-       issued again
+       ``alert_read_write`` passes, because every read of the parity window
+       is discarded at the alert and issued again
    * - R2-6
      - A forward from the write buffer returns an uncorrectable RMW or scrub
        line as good data.

@@ -146,7 +146,7 @@ alert_accept_2rank       default  the same over two ranks
 alert_rtw_refresh        default  parity error on a read-to-write turn
                                   shortly before a REF
 alert_init_mrs           default  parity error on a power-up MRS
-alert_crc_overlap        default  overlapping CRC alerts from two lanes
+alert_crc_overlap        default  overlapping CRC alerts from two devices
 alert_open_banks         default  parity error on an ACT at one device
 alert_read_write         default  read before a write, its RD failing
                                   parity and its word dropped
@@ -205,14 +205,7 @@ Model case    Test
 6.3, item 2   alert_par_crc
 ============  ================================================
 
-The following top-level tests fail: ``alert_read_write``, ``alert_mpr``,
-``alert_pre_mpr``, ``alert_sre``, ``alert_crc_overlap``,
-``alert_two_parity``, ``alert_rtw_refresh``, ``alert_accept_1rank``,
-``rd_and_alert``, ``drift_ramp`` and ``drift_self_refresh`` in the default
-build, ``reg_apply`` in the minimal build, and ``rd_persistent``,
-``train_accuracy``, ``train_fail_windows`` and ``int_sources`` in both
-builds. ``dv/known_issues.txt`` gives the cause of each as far as it is
-known.
+Every top-level test passes in the builds that run it (``make test``).
 
 4 Targets
 =========
