@@ -33,9 +33,9 @@ RTL is Verilog-2005, and the testbench is SystemVerilog.
 | Power-up sequence, mode-register writes, per-DRAM addressability, rank-1 mirroring | built |
 | SECDED ECC, read-modify-write, poison, read and write DBI, DM in the minimal build | built |
 | CA parity generation, BL10 write CRC framing | built |
-| ALERT_n filter, command history, CA parity and write CRC replay with scheduler rollback | built, 11 of 23 top-level error tests fail (see the known issues) |
+| ALERT_n filter, command history, CA parity and write CRC replay with scheduler rollback | built |
 | Read return checking against the read schedule, discard, re-issue and SLVERR after the retry limit | built |
-| Training (write leveling, read gate, per-bit read deskew, VREFDQ with write centering) and drift tracking | built and unit-tested; off after reset, and the top-level training and drift tests fail |
+| Training (write leveling, read gate, per-bit read deskew, VREFDQ with write centering) and drift tracking | built; off after reset |
 | Shadow registers with apply at a safe point, interrupts, ECC logs, patrol scrubber | built |
 
 ## Repository
@@ -51,11 +51,11 @@ RTL is Verilog-2005, and the testbench is SystemVerilog.
 
 ## Build and Test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, eqy, and rumur
-for the protocol models. The test command is:
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
+and rumur for the protocol models. The test command is:
 
 ```
-make lint elab test mutants
+make lint elab test mutants formal
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds. `make elab`
@@ -63,32 +63,46 @@ reads each build into Yosys and fails on a latch, combinational loop,
 undriven or multiply driven net. `make test` runs every unit test and every
 top-level test of both builds and prints `N passed, N failed`. `make
 mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv`
-to a copy of the RTL and runs its unit test. `make model` runs the protocol
-models and is not part of CI. `make synth` runs the OpenROAD flow's
+to a copy of the RTL and runs its unit test. `make formal` runs the
+SymbiYosys proofs of `dv/formal`. `make coverage` rebuilds every unit
+testbench and the default top-level build with Verilator line coverage and
+reports the RTL's covered line and branch points; it is not part of CI.
+`make model` runs the protocol models and is not part of CI. `make synth` runs the OpenROAD flow's
 synthesis on ASAP7 with the RAM wrappers mapped to the PDK's register file
 macros, and times the netlist at both corners. It is not part of CI.
 
 ## Measured Results
 
 The targets below were measured by `make test` in the default build with
-8 Gb x8 DDR4-3200 timings on one rank.
+8 Gb x8 DDR4-3200 timings on one rank, unless the row says otherwise.
 
 | Target | Required | Measured | Test |
 |---|---|---|---|
-| Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 93.9 % over a 20,000-clock window in steady state, in which 7 REF were issued and 6 fell due | `target_stream` |
-| Random lines, 2:1 read to write, data bus use | at least 55 % | 40.4 %, a miss; tFAW bounds one rank at 47.1 % | `target_random` |
+| Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 93.9 % over a 20,000-clock window in steady state, in which 7 REF were issued and 6 fell due; the same in the minimal build | `target_stream` |
+| Random lines, 2:1 read to write, data bus use | at least 55 % | 41.1 % (minimal build 41.5 %), a miss; 45.4 % (minimal build 45.6 %) with the best drain watermarks of the sweep | `target_random`, `target_random_sweep` |
 | Idle page-hit read, first R beat beyond CL | at most 12 clocks | 10.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
-| Training accuracy under noise | 98 % of lanes within 2 taps | not measured, `train_accuracy` fails before it prints the figure | `train_accuracy` |
-| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | two ranks: 0.3 % (38.6 % clean, 38.5 % with 8 faults), zero mismatches; one rank: not measured, the test fails before it prints it | `alert_accept_2rank`, `alert_accept_1rank` |
+| Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 100 % of 594 delays within 2 taps and 54 of 54 devices within one VREFDQ step, in both builds | `train_accuracy` |
+| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 3.6 % (43.6 % clean, 42.0 % with 8 faults); two ranks: none (38.7 % clean, 39.3 % with 10 faults); zero mismatches in both | `alert_accept_1rank`, `alert_accept_2rank` |
 
-`make test` builds 15 unit testbenches and 76 top-level test runs over both
-builds. Every unit test passes, and every top-level test that passed before
-the error recovery, training and register work still passes. The failing
-top-level tests are each listed in `dv/known_issues.txt` with the failure
-seen. `make mutants` kills 27 of the 29 deliberate test bugs of the mutant
-table, and eqy proves the other 2 equivalent. The row whose line was removed
-by the read path rewrite has left the table, and no row is yet on the error,
-training, drift, register window, ECC log or scrubber logic.
+The random-traffic figure is bounded by tFAW: every random line needs its
+own activate, and four activates per tFAW allow at most 16/34 = 47.1 % of
+the bus on one rank. `doc/performance.rst` breaks the idle bus time down by
+cause and lists what the design would have to change.
+
+`make test` builds 15 unit testbenches and runs 78 top-level tests over
+both builds. Every unit test and every top-level test passes. `make
+formal` passes both proof tasks. `make mutants` kills 41 of the 45
+deliberate test bugs of the mutant table, and the Yosys equivalence passes
+prove the other 4 equivalent.
+
+`make formal` proves at depth 10 (40 CK) that the bank unit, at one rank
+and two banks per group, places no command that breaks a timing rule of the
+interface specification, for two fixed timing profiles. The same rules are
+bound to every bank unit in simulation. The other three properties of the
+statement of work have no proof yet. `make coverage` measured 92.9 % of the
+RTL's line points and 93.3 % of its branch points over every unit test and
+the default-build top-level tests, on the tree before the last scheduler,
+error unit and AXI port changes.
 
 `make synth SYNTH_TOP=<unit>` synthesizes one unit alone at full size on
 ASAP7 at 2,500 ps, before placement. Flat mapping of the whole design did
@@ -97,21 +111,32 @@ not finish ABC in 50 minutes, so the configuration maps each module above
 SYNTH_MINIMUM_KEEP_SIZE). High-fanout nets are buffered before timing, as
 the flow does after placement. Every port has 30 % of the period as input
 and output delay, so a path from an input port through to a register sees
-1,750 ps. The whole design did not finish synthesis, because the machine
-ran out of memory while other builds ran, so its timing is not measured.
+1,750 ps, and a path from an input port to an output port sees 1,000 ps.
 
 | Unit | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
 |---|---|---|---|
+| scd_sched | 247,473 | +4 ps | +883 ps |
+| scd_bank | 48,654 | +7 ps | +535 ps |
+| scd_err | 23,867 | +446 ps | +739 ps |
+| scd_train | 45,275 | +496 ps | +763 ps |
+| scd_dfi | 23,480 and 15 register file macros | +901 ps | +1,346 ps |
+| scd_datapath | 107,038 and 10 register file macros | -658 ps, 4,401 endpoints from the read word inputs through the read tag tracking | +590 ps |
 | scd_axi_port | 42,565 and 8 register file macros | +366 ps | +714 ps |
-| scd_datapath | 82,830 and 10 register file macros | +607 ps | +809 ps |
 | scd_arb_map | 13,866 | +316 ps | +675 ps |
-| scd_dfi | 27,212 and 15 register file macros | +878 ps | +1,329 ps |
-| scd_sched | 248,081 | -717 ps, 6 endpoints from `bank_open` through the precharge pick | +570 ps |
-| scd_bank | 48,412 | -87 ps, 34 endpoints from the maintenance request ports | +478 ps |
 
-The first four rows were measured before the error recovery work and
-without the buffering step. The scheduler's precharge pick and the bank
-unit's maintenance ports are not yet pipelined for 2.5 ns.
+The first six rows were measured on the tree before the last scheduler,
+error unit and AXI port changes; the last two before the error recovery
+work and without the buffering step.
+
+`make synth` of the whole design at full size (two ranks, 64 read and 48
+write entries) finished on the tree before the last error unit, AXI port
+and rollback changes: 780,793 standard cells and 57 RAM macros. The worst
+setup slack is -755 ps at the slow corner, with 8,402 failing endpoints,
+all of them starting in `scd_datapath`: the read return bypass from the
+read data register through the AXI ports' R channel to the output ports and
+the ROB, and the read tag head pointer into the merge push data. The fast
+corner has +591 ps. These read path stages are not yet pipelined for
+2.5 ns, as the known issues list.
 
 ## Known Issues
 
