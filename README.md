@@ -44,7 +44,7 @@ RTL is Verilog-2005, and the testbench is SystemVerilog.
 |---|---|
 | `rtl/` | RTL, one module per file, and the file lists of both builds |
 | `dv/` | unit testbenches, the top-level testbench, bound checkers, mutants |
-| `doc/` | interface specification, unit interfaces, design review, protocol models |
+| `doc/` | interface specification, unit interfaces, implementation notes, data bus use, design review, protocol models, verification plan |
 | `model/` | Murphi models of the replay and ordering protocol |
 | `syn/` | elaboration checks, synthesis configuration and constraints |
 | `sw/` | C register header |
@@ -66,10 +66,10 @@ mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv`
 to a copy of the RTL and runs its unit test. `make formal` runs the
 SymbiYosys proofs of `dv/formal`. `make coverage` rebuilds every unit
 testbench and the default top-level build with Verilator line coverage and
-reports the RTL's covered line and branch points; it is not part of CI.
-`make model` runs the protocol models and is not part of CI. `make synth` runs the OpenROAD flow's
-synthesis on ASAP7 with the RAM wrappers mapped to the PDK's register file
-macros, and times the netlist at both corners. It is not part of CI.
+reports the RTL's covered line and branch points. `make model` runs the
+protocol models. `make synth` runs the OpenROAD flow's synthesis on ASAP7
+with the RAM wrappers mapped to the PDK's register file macros, and times
+the netlist at both corners. The last three are not part of CI.
 
 ## Measured Results
 
@@ -91,9 +91,8 @@ cause and lists what the design would have to change.
 
 `make test` builds 15 unit testbenches and runs 78 top-level tests over
 both builds. Every unit test and every top-level test passes. `make
-formal` passes both proof tasks. `make mutants` kills 41 of the 45
-deliberate test bugs of the mutant table, and the Yosys equivalence passes
-prove the other 4 equivalent.
+mutants` kills 41 of the 45 deliberate test bugs of the mutant table, and
+the Yosys equivalence passes prove the other 4 equivalent.
 
 `make formal` proves at depth 10 (40 CK) that the bank unit, at one rank
 and two banks per group, places no command that breaks a timing rule of the
