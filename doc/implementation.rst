@@ -105,3 +105,21 @@ placement and the activate load value before it reaches a bank timer.
 run from the read word inputs (``s_rword_valid``) through the read tag
 tracking into the merge push data of the read path, and the other runs from
 the tag queue head to ``fwd_ready``.
+
+The whole design was synthesized at full size with ``make synth`` and the
+same constraints, on the tree before the last error unit, AXI port and
+rollback changes. It maps every module above 2,000 gate equivalents on its
+own. The table below gives the result.
+
+==================  =======================  ============  ============
+Design              Cells                    Slack, slow   Slack, fast
+==================  =======================  ============  ============
+``scd_top``         780,793 and 57 macros    -755 ps       +591 ps
+==================  =======================  ============  ============
+
+Every one of the 8,402 failing endpoints starts in ``scd_datapath``. The
+read return bypass runs from the read data register of ``u_rd`` through
+the AXI ports' R channel to the output ports (-755 ps with the 30 % output
+budget) and to the ports' reorder buffers (up to -330 ps). The read tag head
+pointer of ``u_tag`` reaches the merge push data of ``u_rd`` through 63
+levels (-706 ps). Neither path is pipelined yet.
