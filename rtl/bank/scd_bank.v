@@ -66,7 +66,9 @@ module scd_bank #(
     output wire [                           `SCD_PHASES*`SCD_TAG_W-1:0] m_slot_tag,
     output wire [                                `SCD_PHASES*RANKS-1:0] m_slot_cke,
     output wire                                                         m_slot_reset_n,
-    output wire                                                         bus_idle
+    output wire                                                         bus_idle,
+    // rank modes for the mode-register sources
+    output wire [                                            RANKS-1:0] rank_mpr
 );
 
   // ==========================================================================
@@ -171,7 +173,6 @@ module scd_bank #(
   wire [           RANKS-1:0] rank_sr;
   wire [           RANKS-1:0] rank_xpr;
   wire [           RANKS-1:0] rank_normal;
-  wire [           RANKS-1:0] rank_mpr;
   wire [         RANKS*3-1:0] rank_owner;
 
   // placed commands

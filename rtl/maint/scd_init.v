@@ -38,7 +38,9 @@ module scd_init #(
 
     // error recovery
     input  wire                        init_redo_valid,
-    input  wire [                 2:0] init_redo_index
+    input  wire [                 2:0] init_redo_index,
+    // ranks in MPR mode, from the bank unit
+    input  wire [           RANKS-1:0] rank_mpr
 );
 
 
@@ -149,7 +151,6 @@ module scd_init #(
   reg  [OPCODE_W-1:0] sw_opcode_reg;
   reg                 sw_pda_reg;
   reg                 mrs_req_reg;
-  reg  [   RANKS-1:0] sw_mpr_reg;
 
   wire                placed = m_mnt_valid && m_mnt_ready;
   wire                last_rank = !two_ranks || rank_reg;
@@ -272,7 +273,7 @@ module scd_init #(
       ST_SW_SETTLE: begin
         settle_next = settle_reg + 2'd1;
         if (settle_reg == SETTLE - 2'd1) begin
-          state_next = sw_mpr_reg[rank_reg] ? ST_SW_MRS : ST_SW_PREA;
+          state_next = rank_mpr[rank_reg] ? ST_SW_MRS : ST_SW_PREA;
         end
       end
 
@@ -332,7 +333,6 @@ module scd_init #(
       sw_opcode_reg    <= {OPCODE_W{1'b0}};
       sw_pda_reg       <= 1'b0;
       mrs_req_reg      <= 1'b0;
-      sw_mpr_reg       <= {RANKS{1'b0}};
     end else begin
       state_reg        <= state_next;
       rank_reg         <= rank_next;
@@ -347,12 +347,6 @@ module scd_init #(
       m_dfi_init_start <= (state_next == ST_DFI);
       sw_pending_reg   <= sw_pending_next;
       mrs_req_reg      <= mrs_req;
-      // MPR mode set by a software MR3 write
-      if (state_reg == ST_DFI) begin
-        sw_mpr_reg <= {RANKS{1'b0}};
-      end else if ((state_reg == ST_SW_MRS) && placed && (sw_index_reg == 3'd3) && !sw_pda_reg) begin
-        sw_mpr_reg[rank_reg] <= sw_opcode_reg[2];
-      end
       if (sw_capture) begin
         sw_rank_reg   <= mrs_rank && two_ranks;
         sw_index_reg  <= mrs_index;

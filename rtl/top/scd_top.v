@@ -463,6 +463,7 @@ module scd_top #(
   wire [RANKS-1:0]                        train_hold;
   wire [RANKS-1:0]                        maint_ok;
   wire [RANKS-1:0]                        maint_abort;
+  wire [RANKS-1:0]                        rank_mpr;
   wire                                    mrd_valid;
   wire [`SCD_SRC_W-1:0]                   mrd_src;
   wire [`SCD_BURST_W-1:0]                 mrd_data;
@@ -1046,7 +1047,8 @@ module scd_top #(
       .m_slot_tag    (slot_tag),
       .m_slot_cke    (slot_cke),
       .m_slot_reset_n(slot_reset_n),
-      .bus_idle      (bus_idle)
+      .bus_idle      (bus_idle),
+      .rank_mpr      (rank_mpr)
   );
 
   // ==========================================================================
@@ -1123,7 +1125,8 @@ module scd_top #(
       .init_done          (init_done),
       .init_busy          (init_busy),
       .init_redo_valid    (init_redo_valid),
-      .init_redo_index    (init_redo_index)
+      .init_redo_index    (init_redo_index),
+      .rank_mpr           (rank_mpr)
   );
 
   // ==========================================================================

@@ -44,6 +44,7 @@ module tb_init;
   logic                        init_busy;
   logic                        init_redo_valid;
   logic [                 2:0] init_redo_index;
+  logic [           RANKS-1:0] rank_mpr;
 
   scd_init #(
       .RANKS(RANKS)
@@ -76,7 +77,8 @@ module tb_init;
       .init_done          (init_done),
       .init_busy          (init_busy),
       .init_redo_valid    (init_redo_valid),
-      .init_redo_index    (init_redo_index)
+      .init_redo_index    (init_redo_index),
+      .rank_mpr           (rank_mpr)
   );
 
   always #1 clk = ~clk;
@@ -301,6 +303,7 @@ module tb_init;
     init_redo_valid = 0;
     init_redo_index = 0;
     rst_n = 0;
+    rank_mpr = '0;
     repeat (3) @(posedge clk);
     #0.5;
     rst_n = 1;
@@ -413,6 +416,9 @@ module tb_init;
           got.tag = m_mnt_tag;
           ck = 4 * (cyc + 2) + $urandom_range(3);
           placed_command(ck);
+          // the bank unit's MPR mode, from the MR3 writes it places
+          if (m_mnt_cmd == `SCD_CMD_MRS && {m_mnt_bg[0], m_mnt_ba} == 3'd3)
+            rank_mpr[m_mnt_rank] = m_mnt_addr[2];
         end else begin
           bank_wait--;
         end
@@ -451,11 +457,16 @@ module tb_init;
         sw_active = 1;
         mrs_ck = -1;
         want = current_sw;
-        want.cmd = `SCD_CMD_PREA;
-        want.bg = 0;
-        want.ba = 0;
-        want.tag = 0;
-        want.addr = 18'h400;
+        // a rank in MPR mode takes no PREA, so its MRS comes first
+        if (rank_mpr[current_sw.rank]) begin
+          mrs_ck = ck;
+        end else begin
+          want.cmd = `SCD_CMD_PREA;
+          want.bg = 0;
+          want.ba = 0;
+          want.tag = 0;
+          want.addr = 18'h400;
+        end
         if (!rank_hold[current_sw.rank]) fail("software MRS rank not held");
         if (!mrs_busy) fail("software MRS without mrs_busy");
       end else begin
