@@ -49,6 +49,7 @@ coverage:
 
 -include model/model.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 
 clean:
 	rm -rf $(BUILD)

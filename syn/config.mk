@@ -44,3 +44,8 @@ export GDS_ALLOW_EMPTY      = fake.*
 # Floorplan
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.60
+
+# Placement, clock tree and routing
+# Hold is repaired 20 ps past zero because the repair sees global route
+# estimates and sign-off uses extracted parasitics.
+export HOLD_SLACK_MARGIN   ?= 20
