@@ -16,4 +16,12 @@ dv/sva/scd_train_checker.sv
 dv/sva/scd_drift_checker.sv
 dv/sva/scd_err_top_checker.sv
 dv/sva/scd_err_checker.sv
+dv/sva/scd_cover_axi.sv
+dv/sva/scd_cover_dfi.sv
+dv/sva/scd_cover_arb.sv
+dv/sva/scd_cover_sched.sv
+dv/sva/scd_cover_refresh.sv
+dv/sva/scd_cover_err.sv
+dv/sva/scd_cover_datapath.sv
+dv/tb/scd_tb_cover_bind.sv
 dv/tb/scd_tb.sv
