@@ -19,20 +19,25 @@ PNR_FLOW  = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 .PHONY: pnr
 
-# Each unit to detailed route, then the checks of its routed layout. The
-# report step pipes its log through tee and so loses the exit status, so
-# the verdict is read from the last line of its own summary.
+# Each unit to detailed route, then the checks of its routed layout and a
+# reset from X of its routed netlist. The report step pipes its log through
+# tee and so loses the exit status, so the verdict is read from the last
+# line of its own summary.
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(strip $(PNR_TOP))" || { echo "pnr: PNR_TOP is empty"; exit 1; }
 	@failed=""; \
 	for unit in $(PNR_TOP); do \
+	  results=$(PNR_WORK)/results/asap7/$$unit/$(PNR_VARIANT); \
 	  summary=$(PNR_WORK)/reports/asap7/$$unit/$(PNR_VARIANT)/pnr_check.txt; \
-	  rm -f $$summary; \
+	  rm -f $$summary $$results/5_4_pnr.v; \
 	  $(PNR_FLOW) SYNTH_TOP=$$unit route && \
 	  $(PNR_FLOW) SYNTH_TOP=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
 	    RUN_LOG_NAME_STEM=5_4_pnr_check; \
-	  if test -f $$summary && test "$$(tail -n 1 $$summary)" = "PASS"; then \
+	  FLOW_HOME=$(FLOW_HOME) bash syn/pnr_xreset.sh $$results/5_4_pnr.v $$unit \
+	    $(PNR_WORK)/xreset/$$unit/$(PNR_VARIANT) > $$results/xreset.txt; \
+	  xreset=$$?; \
+	  if test -f $$summary && test "$$(tail -n 1 $$summary)" = "PASS" && test $$xreset = 0; then \
 	    echo "pnr $$unit: PASS"; \
 	  else \
 	    echo "pnr $$unit: FAIL"; \
@@ -41,5 +46,6 @@ pnr:
 	done; \
 	for unit in $(PNR_TOP); do \
 	  cat $(PNR_WORK)/reports/asap7/$$unit/$(PNR_VARIANT)/pnr_check.txt 2>/dev/null; \
+	  cat $(PNR_WORK)/results/asap7/$$unit/$(PNR_VARIANT)/xreset.txt 2>/dev/null; \
 	done; \
 	if test -n "$$failed"; then echo "pnr failed:$$failed"; exit 1; fi

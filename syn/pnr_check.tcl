@@ -234,6 +234,9 @@ set report [open $::env(REPORTS_DIR)/pnr_check.txt w]
 puts $report [join $report_lines "\n"]
 close $report
 
+# Netlist for the gate-level reset check
+write_verilog -remove_cells [find_physical_only_masters] $::env(RESULTS_DIR)/5_4_pnr.v
+
 report_checks -path_delay max -group_path_count $path_limit -endpoint_path_count 1 \
   -fields {fanout} -format full > $::env(REPORTS_DIR)/pnr_setup_paths.txt
 report_checks -path_delay min -group_path_count $path_limit -endpoint_path_count 1 \
