@@ -1,0 +1,32 @@
+[tasks]
+order
+order_ecc
+age
+
+[options]
+order: mode bmc
+order: depth 16
+order_ecc: mode bmc
+order_ecc: depth 16
+age: mode bmc
+age: depth 40
+
+[engines]
+abc bmc3
+
+[script]
+order: read_slang -D FORMAL -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
+order_ecc: read_slang -D FORMAL -G ECC=1 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
+age: read_slang -D FORMAL -G CHECK_AGE=1 -G AGE_CAP=2 -G FAIR=2 -G RETURN=2 -G SLACK=32 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
+prep -top scd_sched_formal
+flatten
+memory_map
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../../rtl/common
+../../rtl/sched
+../sva/scd_sched_order_rules.sv
+scd_sched_formal.sv

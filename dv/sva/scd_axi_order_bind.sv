@@ -1,0 +1,5 @@
+// ============================================================================
+// scd_axi_order_bind.sv : order checker binding for the unit testbench
+// ============================================================================
+
+bind scd_axi_port scd_axi_order_checker u_order_checker (.*);

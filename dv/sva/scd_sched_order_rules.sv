@@ -1,0 +1,454 @@
+// ============================================================================
+// scd_sched_order_rules.sv : scheduler pick, line order and age rules
+// ============================================================================
+`include "scd_defs.vh"
+
+module scd_sched_order_rules #(
+    parameter RD_ENTRIES = 64,
+    parameter WR_ENTRIES = 48,
+    parameter SLACK      = 2048,
+    parameter WAIT_W     = 20
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic [            `SCD_CFG_SCH_W-1:0] cfg_sched,
+    input  logic [            `SCD_CFG_ERR_W-1:0] cfg_err,
+    input  logic                                  s_ins_valid,
+    input  logic                                  s_ins_write,
+    input  logic                                  s_ins_rank,
+    input  logic [                 `SCD_BG_W-1:0] s_ins_bg,
+    input  logic [                 `SCD_BA_W-1:0] s_ins_ba,
+    input  logic [                `SCD_ROW_W-1:0] s_ins_row,
+    input  logic [                `SCD_COL_W-1:0] s_ins_col,
+    input  logic                                  s_ins_full,
+    input  logic                                  s_ins_scrub,
+    input  logic [               `SCD_FEAT_W-1:0] cfg_feat,
+    input  logic [                `SCD_IDX_W-1:0] rd_free_idx,
+    input  logic [                `SCD_IDX_W-1:0] wr_free_idx,
+    input  logic [                           1:0] rank_hold,
+    input  logic                                  m_cas_valid,
+    input  logic                                  m_cas_write,
+    input  logic [                `SCD_TAG_W-1:0] m_cas_tag,
+    input  logic                                  cas_accept,
+    input  logic [               `SCD_PHASES-1:0] slot_valid,
+    input  logic [    `SCD_PHASES*`SCD_CMD_W-1:0] slot_cmd,
+    input  logic [    `SCD_PHASES*`SCD_SRC_W-1:0] slot_src,
+    input  logic [    `SCD_PHASES*`SCD_TAG_W-1:0] slot_tag,
+    input  logic                                  fwd_valid,
+    input  logic [                `SCD_IDX_W-1:0] fwd_rd_entry,
+    input  logic [                `SCD_IDX_W-1:0] fwd_wr_entry,
+    input  logic                                  fwd_ready,
+    input  logic                                  rd_done_valid,
+    input  logic [                `SCD_IDX_W-1:0] rd_done_entry,
+    input  logic                                  rmw_done_valid,
+    input  logic [                `SCD_IDX_W-1:0] rmw_done_entry,
+    input  logic                                  rmw_done_keep,
+    input  logic [               `SCD_TIME_W-1:0] err_now,
+    input  logic                                  err_freeze,
+    input  logic                                  err_rd_hold,
+    input  logic                                  rb_valid,
+    input  logic                                  rb_rd_en,
+    input  logic                                  rb_rd_all,
+    input  logic [               `SCD_TIME_W-1:0] rb_rd_since,
+    input  logic                                  rb_rd_count,
+    input  logic                                  rb_fail_valid,
+    input  logic [                `SCD_TAG_W-1:0] rb_fail_tag,
+    input  logic                                  rb_wr_en,
+    input  logic [               `SCD_TIME_W-1:0] rb_wr_since,
+    output logic                                  viol_read_pick,
+    output logic                                  viol_write_pick,
+    output logic                                  viol_merge_pick,
+    output logic                                  viol_forward_pick,
+    output logic                                  viol_read_after_write,
+    output logic                                  viol_forward_source,
+    output logic                                  viol_write_after_read,
+    output logic                                  viol_write_after_write,
+    output logic                                  viol_age
+);
+
+  // ==========================================================================
+  // Sizes and helpers
+  // ==========================================================================
+  localparam NR = RD_ENTRIES;
+  localparam NW = WR_ENTRIES;
+  localparam LINE_W = 1 + `SCD_BG_W + `SCD_BA_W + `SCD_ROW_W + `SCD_COL_W;
+  localparam TW = `SCD_TIME_W;
+  localparam IW = `SCD_IDX_W;
+  localparam HALF = 1 << (TW - 1);
+
+  function automatic logic at_or_after(input logic [TW-1:0] t, input logic [TW-1:0] since);
+    logic [TW-1:0] gap;
+    gap = t - since;
+    at_or_after = !gap[TW-1];
+  endfunction
+
+  wire [LINE_W-1:0] ins_line = {s_ins_rank, s_ins_bg, s_ins_ba, s_ins_row, s_ins_col};
+  wire ins_read = s_ins_valid && !s_ins_write;
+  wire ins_write = s_ins_valid && s_ins_write;
+
+  wire cas_wq = m_cas_tag[`SCD_TAG_WRQ];
+  wire [IW-1:0] cas_entry = m_cas_tag[IW-1:0];
+  wire cas_read = m_cas_valid && !cas_wq;
+  wire cas_merge = m_cas_valid && cas_wq && !m_cas_write;
+  wire cas_wr = m_cas_valid && cas_wq && m_cas_write;
+  wire cas_take = m_cas_valid && cas_accept && !rb_valid;
+  wire fwd_take = fwd_valid && fwd_ready;
+
+  wire [3:0] retry_cfg = cfg_err[`SCD_ERR_RD_RETRY];
+  wire [3:0] retry_max = (retry_cfg == 4'd0) ? 4'd1 : retry_cfg;
+  wire [WAIT_W-1:0] age_limit = WAIT_W'(cfg_sched[`SCD_SCH_AGE_CAP]) + WAIT_W'(SLACK);
+
+  // ==========================================================================
+  // Issue times seen on the slot bus this clock
+  // ==========================================================================
+  logic [NR-1:0] rd_on_slot;
+  logic [NW-1:0] merge_on_slot;
+  logic [NW-1:0] wr_on_slot;
+
+  always_comb begin
+    rd_on_slot = '0;
+    merge_on_slot = '0;
+    wr_on_slot = '0;
+    for (int p = 0; p < `SCD_PHASES; p++) begin
+      if (slot_valid[p] && (slot_src[p*`SCD_SRC_W+:`SCD_SRC_W] == `SCD_SRC_SCHED)) begin
+        if ((slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_RD) ||
+            (slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_RDA)) begin
+          for (int e = 0; e < NR; e++)
+            if (!slot_tag[p*`SCD_TAG_W+`SCD_TAG_WRQ] &&
+                (slot_tag[p*`SCD_TAG_W+:IW] == IW'(e))) rd_on_slot[e] = 1'b1;
+          for (int e = 0; e < NW; e++)
+            if (slot_tag[p*`SCD_TAG_W+`SCD_TAG_WRQ] &&
+                (slot_tag[p*`SCD_TAG_W+:IW] == IW'(e))) merge_on_slot[e] = 1'b1;
+        end
+        if ((slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_WR) ||
+            (slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_WRA)) begin
+          for (int e = 0; e < NW; e++)
+            if (slot_tag[p*`SCD_TAG_W+`SCD_TAG_WRQ] &&
+                (slot_tag[p*`SCD_TAG_W+:IW] == IW'(e))) wr_on_slot[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read entry shadow
+  // ==========================================================================
+  logic [NR-1:0][LINE_W-1:0] rd_line;
+  logic [NR-1:0]             rd_live;
+  logic [NR-1:0]             rd_picked;
+  logic [NR-1:0]             rd_forwarded;
+  logic [NR-1:0]             rd_failed;
+  logic [NR-1:0][3:0]        rd_charges;
+  logic [NR-1:0][TW-1:0]     rd_stamp;
+  logic [NR-1:0]             rd_stale;
+  logic [NR-1:0][TW-1:0]     rd_since_issue;
+  logic [NR-1:0][WAIT_W-1:0] rd_wait;
+  logic [NR-1:0][NW-1:0]     rd_older_writes;
+  logic [NR-1:0][NW-1:0]     rd_sources;
+
+  // ==========================================================================
+  // Write entry shadow
+  // ==========================================================================
+  logic [NW-1:0][LINE_W-1:0] wr_line;
+  logic [NW-1:0]             wr_valid;
+  logic [NW-1:0]             wr_scrub;
+  logic [NW-1:0]             wr_whole;
+  logic [NW-1:0]             wr_unsure;
+  logic [NW-1:0]             wr_merge_out;
+  logic [NW-1:0]             wr_merged;
+  logic [NW-1:0]             wr_written;
+  logic [NW-1:0]             wr_failed;
+  logic [NW-1:0][3:0]        wr_charges;
+  logic [NW-1:0][TW-1:0]     wr_merge_stamp;
+  logic [NW-1:0][TW-1:0]     wr_stamp;
+  logic [NW-1:0]             wr_merge_stale;
+  logic [NW-1:0]             wr_stale;
+  logic [NW-1:0][TW-1:0]     wr_merge_since;
+  logic [NW-1:0][TW-1:0]     wr_since_issue;
+  logic [NW-1:0][WAIT_W-1:0] wr_wait;
+  logic [NW-1:0][NR-1:0]     wr_older_reads;
+  logic [NW-1:0][NW-1:0]     wr_older_writes;
+  logic [NW-1:0][NW-1:0]     wr_prior;
+
+  // ==========================================================================
+  // Rollback selection, following the rollback table of the unit interfaces
+  // ==========================================================================
+  logic [NR-1:0] rd_back;
+  logic [NR-1:0] rd_fail_now;
+  logic [NW-1:0] merge_back;
+  logic [NW-1:0] merge_fail_now;
+  logic [NW-1:0] wr_back;
+  logic [TW-1:0] stamp;
+  logic          old;
+
+  wire charge = rb_valid && rb_rd_en && rb_rd_count && rb_fail_valid;
+
+  // writes completed in this clock
+  logic [NW-1:0] write_take;
+  logic [NW-1:0] scrub_clean;
+
+  always_comb begin
+    for (int e = 0; e < NW; e++) begin
+      write_take[e] = cas_take && cas_wq && m_cas_write && (cas_entry == IW'(e));
+      scrub_clean[e] = rmw_done_valid && !rmw_done_keep && (rmw_done_entry == IW'(e));
+    end
+  end
+
+  always_comb begin
+    rd_back = '0;
+    rd_fail_now = '0;
+    merge_back = '0;
+    merge_fail_now = '0;
+    wr_back = '0;
+    stamp = '0;
+    old = 1'b0;
+    for (int e = 0; e < NR; e++) begin
+      stamp = rd_on_slot[e] ? err_now : rd_stamp[e];
+      old = !rd_on_slot[e] && rd_stale[e];
+      if (rb_valid && rb_rd_en && rd_live[e] && rd_picked[e] && !rd_forwarded[e] &&
+          !rd_failed[e] && !(rd_done_valid && (rd_done_entry == IW'(e))) &&
+          (rb_rd_all || (!old && at_or_after(stamp, rb_rd_since)))) begin
+        if (charge && !rb_fail_tag[`SCD_TAG_WRQ] && (rb_fail_tag[IW-1:0] == IW'(e)) &&
+            (rd_charges[e] + 4'd1 >= retry_max))
+          rd_fail_now[e] = 1'b1;
+        else rd_back[e] = 1'b1;
+      end
+    end
+    for (int e = 0; e < NW; e++) begin
+      stamp = merge_on_slot[e] ? err_now : wr_merge_stamp[e];
+      old = !merge_on_slot[e] && wr_merge_stale[e];
+      if (rb_valid && rb_rd_en && wr_valid[e] && wr_merge_out[e] && !wr_merged[e] &&
+          !wr_failed[e] && !(rmw_done_valid && (rmw_done_entry == IW'(e))) &&
+          (rb_rd_all || (!old && at_or_after(stamp, rb_rd_since)))) begin
+        if (charge && rb_fail_tag[`SCD_TAG_WRQ] && (rb_fail_tag[IW-1:0] == IW'(e)) &&
+            (wr_charges[e] + 4'd1 >= retry_max))
+          merge_fail_now[e] = 1'b1;
+        else merge_back[e] = 1'b1;
+      end
+      stamp = wr_on_slot[e] ? err_now : wr_stamp[e];
+      old = !wr_on_slot[e] && wr_stale[e];
+      if (rb_valid && rb_wr_en && wr_valid[e] && wr_written[e] && !old &&
+          at_or_after(stamp, rb_wr_since))
+        wr_back[e] = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Shadow update
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_live <= '0;
+      rd_picked <= '0;
+      rd_forwarded <= '0;
+      rd_failed <= '0;
+      wr_valid <= '0;
+      wr_scrub <= '0;
+      wr_whole <= '0;
+      wr_unsure <= '0;
+      wr_merge_out <= '0;
+      wr_merged <= '0;
+      wr_written <= '0;
+      wr_failed <= '0;
+      for (int e = 0; e < NR; e++) begin
+        rd_line[e] <= '0;
+        rd_charges[e] <= '0;
+        rd_stamp[e] <= '0;
+        rd_stale[e] <= 1'b0;
+        rd_since_issue[e] <= '0;
+        rd_wait[e] <= '0;
+        rd_older_writes[e] <= '0;
+        rd_sources[e] <= '0;
+      end
+      for (int e = 0; e < NW; e++) begin
+        wr_line[e] <= '0;
+        wr_charges[e] <= '0;
+        wr_merge_stamp[e] <= '0;
+        wr_stamp[e] <= '0;
+        wr_merge_stale[e] <= 1'b0;
+        wr_stale[e] <= 1'b0;
+        wr_merge_since[e] <= '0;
+        wr_since_issue[e] <= '0;
+        wr_wait[e] <= '0;
+        wr_older_reads[e] <= '0;
+        wr_older_writes[e] <= '0;
+        wr_prior[e] <= '0;
+      end
+    end else begin
+      // reads
+      for (int e = 0; e < NR; e++) begin
+        if (rd_on_slot[e]) begin
+          rd_stamp[e] <= err_now;
+          rd_stale[e] <= 1'b0;
+          rd_since_issue[e] <= '0;
+        end else if (!rd_stale[e]) begin
+          rd_since_issue[e] <= rd_since_issue[e] + 1'b1;
+          if (rd_since_issue[e] == TW'(HALF - 1)) rd_stale[e] <= 1'b1;
+        end
+        if (!rd_picked[e] && !err_freeze && !err_rd_hold && !rank_hold[rd_line[e][LINE_W-1]] &&
+            (rd_wait[e] != '1))
+          rd_wait[e] <= rd_wait[e] + 1'b1;
+        if (cas_take && !cas_wq && (cas_entry == IW'(e))) rd_picked[e] <= 1'b1;
+        if (fwd_take && (fwd_rd_entry == IW'(e))) begin
+          rd_picked[e] <= 1'b1;
+          rd_forwarded[e] <= 1'b1;
+        end
+        if (rd_back[e]) begin
+          rd_picked[e] <= 1'b0;
+          rd_wait[e] <= '0;
+          if (charge && !rb_fail_tag[`SCD_TAG_WRQ] && (rb_fail_tag[IW-1:0] == IW'(e)))
+            rd_charges[e] <= rd_charges[e] + 4'd1;
+        end
+        if (rd_fail_now[e]) rd_failed[e] <= 1'b1;
+        if (rd_done_valid && (rd_done_entry == IW'(e))) rd_live[e] <= 1'b0;
+        for (int w = 0; w < NW; w++) begin
+          if ((ins_write && (wr_free_idx == IW'(w))) || write_take[w]) begin
+            rd_older_writes[e][w] <= 1'b0;
+            if (ins_write && (wr_free_idx == IW'(w))) rd_sources[e][w] <= 1'b0;
+          end
+        end
+        if (ins_read && (rd_free_idx == IW'(e))) begin
+          rd_line[e] <= ins_line;
+          rd_live[e] <= 1'b1;
+          rd_picked[e] <= 1'b0;
+          rd_forwarded[e] <= 1'b0;
+          rd_failed[e] <= 1'b0;
+          rd_charges[e] <= '0;
+          rd_wait[e] <= '0;
+          for (int w = 0; w < NW; w++) begin
+            rd_older_writes[e][w] <= wr_valid[w] && !wr_scrub[w] && !wr_written[w] &&
+                                     !write_take[w] && (wr_line[w] == ins_line);
+            rd_sources[e][w] <= wr_valid[w] && (wr_line[w] == ins_line);
+          end
+        end
+      end
+
+      // writes
+      for (int e = 0; e < NW; e++) begin
+        if (merge_on_slot[e]) begin
+          wr_merge_stamp[e] <= err_now;
+          wr_merge_stale[e] <= 1'b0;
+          wr_merge_since[e] <= '0;
+        end else if (!wr_merge_stale[e]) begin
+          wr_merge_since[e] <= wr_merge_since[e] + 1'b1;
+          if (wr_merge_since[e] == TW'(HALF - 1)) wr_merge_stale[e] <= 1'b1;
+        end
+        if (wr_on_slot[e]) begin
+          wr_stamp[e] <= err_now;
+          wr_stale[e] <= 1'b0;
+          wr_since_issue[e] <= '0;
+        end else if (!wr_stale[e]) begin
+          wr_since_issue[e] <= wr_since_issue[e] + 1'b1;
+          if (wr_since_issue[e] == TW'(HALF - 1)) wr_stale[e] <= 1'b1;
+        end
+        if (wr_valid[e] && !wr_written[e] && !wr_scrub[e] && !wr_unsure[e] && !err_freeze &&
+            !rank_hold[wr_line[e][LINE_W-1]] && (wr_wait[e] != '1))
+          wr_wait[e] <= wr_wait[e] + 1'b1;
+        if (cas_take && cas_wq && !m_cas_write && (cas_entry == IW'(e))) wr_merge_out[e] <= 1'b1;
+        if (cas_take && cas_wq && m_cas_write && (cas_entry == IW'(e))) wr_written[e] <= 1'b1;
+        if (rmw_done_valid && (rmw_done_entry == IW'(e))) begin
+          wr_merged[e] <= 1'b1;
+          // a scrub that found nothing to correct completes with no write
+          if (!rmw_done_keep) wr_written[e] <= 1'b1;
+        end
+        if (merge_back[e]) begin
+          wr_merge_out[e] <= 1'b0;
+          if (charge && rb_fail_tag[`SCD_TAG_WRQ] && (rb_fail_tag[IW-1:0] == IW'(e)))
+            wr_charges[e] <= wr_charges[e] + 4'd1;
+        end
+        if (merge_fail_now[e]) wr_failed[e] <= 1'b1;
+        // The retirement of a write is not visible at the ports. A write that
+        // retires in the clock of the rollback stays written, so the entry is
+        // allowed one more write but no longer timed.
+        if (wr_back[e]) begin
+          wr_written[e] <= 1'b0;
+          wr_unsure[e] <= 1'b1;
+        end
+        for (int r = 0; r < NR; r++) begin
+          if ((rd_done_valid && (rd_done_entry == IW'(r))) || (fwd_take && (fwd_rd_entry == IW'(r))))
+            wr_older_reads[e][r] <= 1'b0;
+        end
+        for (int w = 0; w < NW; w++) begin
+          if ((ins_write && (wr_free_idx == IW'(w))) || write_take[w] || scrub_clean[w])
+            wr_older_writes[e][w] <= 1'b0;
+          if (ins_write && (wr_free_idx == IW'(w))) wr_prior[e][w] <= 1'b0;
+        end
+        if (ins_write && (wr_free_idx == IW'(e))) begin
+          wr_line[e] <= ins_line;
+          wr_valid[e] <= 1'b1;
+          wr_unsure[e] <= 1'b0;
+          wr_merge_out[e] <= 1'b0;
+          wr_merged[e] <= 1'b0;
+          wr_written[e] <= 1'b0;
+          wr_failed[e] <= 1'b0;
+          wr_charges[e] <= '0;
+          wr_wait[e] <= '0;
+          // A scrub that meets a queued write of its line is dropped, and
+          // whether a written entry is still queued is not visible, so such
+          // a scrub is neither timed nor waited for.
+          wr_scrub[e] <= s_ins_scrub;
+          wr_whole[e] <= s_ins_full && !s_ins_scrub;
+          for (int w = 0; w < NW; w++)
+            if (s_ins_scrub && wr_valid[w] && (w != e) && (wr_line[w] == ins_line))
+              wr_unsure[e] <= 1'b1;
+          for (int r = 0; r < NR; r++)
+            wr_older_reads[e][r] <= rd_live[r] && !rd_forwarded[r] &&
+                                    !(rd_done_valid && (rd_done_entry == IW'(r))) &&
+                                    !(fwd_take && (fwd_rd_entry == IW'(r))) &&
+                                    (rd_line[r] == ins_line);
+          for (int w = 0; w < NW; w++) begin
+            wr_older_writes[e][w] <= wr_valid[w] && (w != e) && !wr_written[w] &&
+                                     !(wr_scrub[w] && wr_unsure[w]) && !write_take[w] &&
+                                     !scrub_clean[w] && (wr_line[w] == ins_line);
+            wr_prior[e][w] <= wr_valid[w] && (w != e) && (wr_line[w] == ins_line);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Rules
+  // ==========================================================================
+  logic [NR-1:0] rd_late;
+  logic [NW-1:0] wr_late;
+  logic          younger_pending;
+
+  always_comb begin
+    rd_late = '0;
+    wr_late = '0;
+    for (int e = 0; e < NR; e++) rd_late[e] = rd_live[e] && !rd_picked[e] && (rd_wait[e] > age_limit);
+    for (int e = 0; e < NW; e++)
+      wr_late[e] = wr_valid[e] && !wr_written[e] && !wr_scrub[e] && !wr_unsure[e] &&
+                   (wr_wait[e] > age_limit);
+  end
+
+  always_comb begin
+    younger_pending = 1'b0;
+    for (int w = 0; w < NW; w++)
+      if (rd_older_writes[fwd_rd_entry][w] && wr_prior[w][fwd_wr_entry])
+        younger_pending = 1'b1;
+  end
+
+  // exactly-once picks
+  assign viol_read_pick = cas_read && (!rd_live[cas_entry] || rd_picked[cas_entry]);
+  assign viol_write_pick = cas_wr && (!wr_valid[cas_entry] || wr_written[cas_entry]);
+  assign viol_merge_pick = cas_merge &&
+      (!wr_valid[cas_entry] || wr_merge_out[cas_entry] || wr_written[cas_entry]);
+  assign viol_forward_pick = fwd_valid && (!rd_live[fwd_rd_entry] || rd_picked[fwd_rd_entry]);
+
+  // same-line order
+  assign viol_read_after_write = cas_read && (rd_older_writes[cas_entry] != '0);
+  assign viol_forward_source = fwd_valid &&
+      (!wr_valid[fwd_wr_entry] ||
+       !(wr_whole[fwd_wr_entry] || (cfg_feat[`SCD_FEAT_ECC] && wr_merged[fwd_wr_entry])) ||
+       (wr_line[fwd_wr_entry] != rd_line[fwd_rd_entry]) ||
+       !rd_sources[fwd_rd_entry][fwd_wr_entry] ||
+       younger_pending);
+  assign viol_write_after_read = cas_wr && (wr_older_reads[cas_entry] != '0);
+  assign viol_write_after_write = cas_wr && (wr_older_writes[cas_entry] != '0);
+
+  // age bound
+  assign viol_age = (rd_late != '0) || (wr_late != '0);
+
+endmodule
