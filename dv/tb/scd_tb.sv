@@ -405,6 +405,7 @@ module scd_tb #(
 `include "scd_tb_tests.svh"
 `include "scd_tb_tests_err.svh"
 `include "scd_tb_tests_train.svh"
+`include "scd_tb_tests_cover.svh"
 
   initial begin
     string name;
