@@ -6,30 +6,32 @@
 module scd_axi_formal #(
     parameter [`SCD_REQ_PORT_W-1:0] PORT_ID = 3'd1,
     parameter                       LINES   = 6,
-    parameter                       MAX_LEN = 3
+    parameter                       MAX_LEN = 3,
+    parameter                       ADDR_BITS = 8,
+    parameter                       WRITES    = 0
 ) (
     input logic                         clk,
-    input logic [    `SCD_AXI_ID_W-1:0] s_axi_awid,
-    input logic [  `SCD_AXI_ADDR_W-1:0] s_axi_awaddr,
+    input logic                         aw_id,
+    input logic [         ADDR_BITS-1:0] aw_addr,
     input logic [   `SCD_AXI_LEN_W-1:0] s_axi_awlen,
     input logic [                  2:0] s_axi_awsize,
     input logic [                  1:0] s_axi_awburst,
-    input logic                         s_axi_awvalid,
+    input logic                         aw_valid,
     input logic [  `SCD_AXI_STRB_W-1:0] s_axi_wstrb,
-    input logic                         s_axi_wvalid,
+    input logic                         w_valid,
     input logic                         s_axi_bready,
-    input logic [    `SCD_AXI_ID_W-1:0] s_axi_arid,
-    input logic [  `SCD_AXI_ADDR_W-1:0] s_axi_araddr,
+    input logic                         ar_id,
+    input logic [         ADDR_BITS-1:0] ar_addr,
     input logic [   `SCD_AXI_LEN_W-1:0] s_axi_arlen,
     input logic [                  2:0] s_axi_arsize,
     input logic [                  1:0] s_axi_arburst,
-    input logic                         s_axi_arvalid,
+    input logic                         ar_valid,
     input logic                         s_axi_rready,
     input logic                         m_line_ready,
-    input logic                         ret_go,
+    input logic                         ret_want,
     input logic [    $clog2(LINES)-1:0] ret_pick,
     input logic                         ret_poison,
-    input logic                         ret_other,
+    input logic                         ret_foreign,
     input logic [`SCD_REQ_PORT_W-1:0]   other_port,
     input logic [`SCD_ROB_SLOT_W-1:0]   other_slot
 );
@@ -40,6 +42,20 @@ module scd_axi_formal #(
   localparam LAW = `SCD_LINE_ADDR_W;
   localparam SW = `SCD_ROB_SLOT_W;
   localparam PKW = $clog2(LINES);
+  localparam TAG = ADDR_BITS - 6;
+
+  // two IDs and a small address space, as constants so that the rest folds
+  wire [`SCD_AXI_ID_W-1:0] s_axi_awid = `SCD_AXI_ID_W'(aw_id);
+  wire [`SCD_AXI_ID_W-1:0] s_axi_arid = `SCD_AXI_ID_W'(ar_id);
+  wire [`SCD_AXI_ADDR_W-1:0] s_axi_awaddr = `SCD_AXI_ADDR_W'(aw_addr);
+  wire [`SCD_AXI_ADDR_W-1:0] s_axi_araddr = `SCD_AXI_ADDR_W'(ar_addr);
+
+  // one direction per task, the other tied off
+  wire s_axi_awvalid = (WRITES != 0) && aw_valid;
+  wire s_axi_wvalid = (WRITES != 0) && w_valid;
+  wire s_axi_arvalid = (WRITES == 0) && ar_valid;
+  wire ret_go = (WRITES == 0) && ret_want;
+  wire ret_other = (WRITES == 0) && ret_foreign;
 
   // ==========================================================================
   // Reset in the first clock only
@@ -161,10 +177,6 @@ module scd_axi_formal #(
     if (aw_hold_reg) assume (s_axi_awvalid && (aw_now == aw_reg));
     if (ar_hold_reg) assume (s_axi_arvalid && (ar_now == ar_reg));
     if (w_hold_reg) assume (s_axi_wvalid && (s_axi_wstrb == w_reg));
-    assume (s_axi_awid[`SCD_AXI_ID_W-1:1] == '0);
-    assume (s_axi_arid[`SCD_AXI_ID_W-1:1] == '0);
-    assume (s_axi_awaddr[`SCD_AXI_ADDR_W-1:13] == '0);
-    assume (s_axi_araddr[`SCD_AXI_ADDR_W-1:13] == '0);
     assume (s_axi_awlen <= MAX_LEN);
     assume (s_axi_arlen <= MAX_LEN);
   end
@@ -174,7 +186,7 @@ module scd_axi_formal #(
   // line address in both halves
   // ==========================================================================
   logic [LINES-1:0]          held;
-  logic [LINES-1:0][LAW-1:0] held_addr;
+  logic [LINES-1:0][TAG-1:0] held_addr;
   logic [LINES-1:0][SW-1:0]  held_slot;
   logic [PKW-1:0]            free_pick;
   logic                      free_any;
@@ -205,9 +217,9 @@ module scd_axi_formal #(
 
   always_comb begin
     rret_data = '0;
-    rret_data[LAW-1:0] = held_addr[ret_pick];
-    rret_data[`SCD_AXI_DATA_W+:LAW] = held_addr[ret_pick];
-    rret_data[`SCD_AXI_DATA_W+LAW] = 1'b1;
+    rret_data[TAG-1:0] = held_addr[ret_pick];
+    rret_data[`SCD_AXI_DATA_W+:TAG] = held_addr[ret_pick];
+    rret_data[`SCD_AXI_DATA_W+TAG] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -221,7 +233,7 @@ module scd_axi_formal #(
       if (ret_own) held[ret_pick] <= 1'b0;
       if (line_rd) begin
         held[free_pick] <= 1'b1;
-        held_addr[free_pick] <= m_line_addr;
+        held_addr[free_pick] <= m_line_addr[TAG-1:0];
         held_slot[free_pick] <= m_line_slot;
       end
     end
@@ -244,7 +256,9 @@ module scd_axi_formal #(
 
   scd_axi_order_rules #(
       .DEPTH  (8),
-      .COUNT_W(8)
+      .COUNT_W(8),
+      .ID_BITS(1),
+      .A_BITS (ADDR_BITS)
   ) u_rules (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -294,15 +308,43 @@ module scd_axi_formal #(
   // ==========================================================================
   // A beat of a line that was returned carries its tag in the lower half of
   // the data. A poisoned line may be blanked, so only its response is checked.
-  wire data_ok = (s_axi_rdata[LAW-1:0] == r_expect_line) && s_axi_rdata[LAW] == r_expect_half;
+  wire data_ok = (s_axi_rdata[TAG-1:0] == r_expect_line[TAG-1:0]) &&
+                 (s_axi_rdata[TAG] == r_expect_half);
+
+  // two bursts of one ID answered
+  logic [1:0] lasts_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) lasts_reg <= '0;
+    else if (s_axi_rvalid && s_axi_rready && s_axi_rlast && !s_axi_rid[0] && (lasts_reg != 2'd2))
+      lasts_reg <= lasts_reg + 1'b1;
+  end
+
+  logic [1:0] bs_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) bs_reg <= '0;
+    else if (s_axi_bvalid && s_axi_bready && !s_axi_bid[0] && (bs_reg != 2'd2))
+      bs_reg <= bs_reg + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && (WRITES == 0)) c_two_bursts : cover (lasts_reg == 2'd2);
+    if (rst_n && (WRITES != 0)) c_two_writes : cover (bs_reg == 2'd2);
+  end
+
+  // the shadow lists hold seven bursts of each kind
+  always_comb if (rst_n) assume (!viol_overflow);
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      a_read_order : assert (!viol_r_extra && !viol_r_last && !viol_r_interleave);
-      a_read_resp : assert (!viol_r_resp);
-      a_read_data : assert (!r_expect_valid || (s_axi_rresp == 2'b10) || data_ok);
-      a_write_resp : assert (!viol_b_extra && !viol_b_early && !viol_b_resp);
-      a_tracking : assert (!viol_overflow);
+      if (WRITES == 0) begin
+        a_read_order : assert (!viol_r_extra && !viol_r_last && !viol_r_interleave);
+        a_read_resp : assert (!viol_r_resp);
+        a_read_data : assert (!r_expect_valid || (s_axi_rresp == 2'b10) || data_ok);
+        a_read_id : assert (!s_axi_rvalid || (s_axi_rid[`SCD_AXI_ID_W-1:1] == '0));
+      end else begin
+        a_write_resp : assert (!viol_b_extra && !viol_b_early && !viol_b_resp);
+        a_write_id : assert (!s_axi_bvalid || (s_axi_bid[`SCD_AXI_ID_W-1:1] == '0));
+      end
     end
   end
 

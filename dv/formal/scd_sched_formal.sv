@@ -547,6 +547,8 @@ module scd_sched_formal #(
                         !viol_write_after_write);
     end
     if (rst_n && (CHECK_AGE != 0)) a_age : assert (!viol_age);
+    if (rst_n) c_forward : cover (fwd_take);
+    if (rst_n) c_write : cover (cas_take && m_cas_write);
   end
 
 endmodule

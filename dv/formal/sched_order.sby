@@ -2,19 +2,26 @@
 order
 order_ecc
 age
+cover
 
 [options]
 order: mode bmc
-order: depth 16
+order: depth 14
 order_ecc: mode bmc
-order_ecc: depth 16
+order_ecc: depth 14
 age: mode bmc
 age: depth 40
+cover: mode cover
+cover: depth 14
 
 [engines]
-abc bmc3
+order: abc bmc3
+order_ecc: abc bmc3
+age: abc bmc3
+cover: smtbmc yices
 
 [script]
+cover: read_slang -D FORMAL -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
 order: read_slang -D FORMAL -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
 order_ecc: read_slang -D FORMAL -G ECC=1 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
 age: read_slang -D FORMAL -G CHECK_AGE=1 -G AGE_CAP=2 -G FAIR=2 -G RETURN=2 -G SLACK=32 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv

@@ -5,7 +5,9 @@
 
 module scd_axi_order_rules #(
     parameter DEPTH   = 64,
-    parameter COUNT_W = 24
+    parameter COUNT_W = 24,
+    parameter ID_BITS = `SCD_AXI_ID_W,
+    parameter A_BITS  = `SCD_AXI_ADDR_W
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -54,7 +56,7 @@ module scd_axi_order_rules #(
   // Sizes and burst rules
   // ==========================================================================
   localparam PW = $clog2(DEPTH);
-  localparam IDW = `SCD_AXI_ID_W;
+  localparam IDW = ID_BITS;
   localparam LW = `SCD_AXI_LEN_W;
   localparam AW = `SCD_AXI_ADDR_W;
   localparam CW = COUNT_W;
@@ -101,7 +103,7 @@ module scd_axi_order_rules #(
   // ==========================================================================
   logic [DEPTH-1:0]                     ar_live;
   logic [DEPTH-1:0][IDW-1:0]            ar_id;
-  logic [DEPTH-1:0][AW-1:0]             ar_addr;
+  logic [DEPTH-1:0][A_BITS-1:0]         ar_addr;
   logic [DEPTH-1:0][LW-1:0]             ar_len;
   logic [DEPTH-1:0][1:0]                ar_burst;
   logic [DEPTH-1:0]                     ar_error;
@@ -121,7 +123,7 @@ module scd_axi_order_rules #(
     slot = '0;
     for (int i = 0; i < DEPTH; i++) begin
       slot = ar_head + PW'(i);
-      if (!r_found && ar_live[slot] && (ar_id[slot] == s_axi_rid)) begin
+      if (!r_found && ar_live[slot] && (ar_id[slot] == s_axi_rid[IDW-1:0])) begin
         r_found = 1'b1;
         r_entry = slot;
       end
@@ -154,13 +156,13 @@ module scd_axi_order_rules #(
       end
       if (r_take) begin
         r_open_reg <= !s_axi_rlast;
-        r_open_id_reg <= s_axi_rid;
+        r_open_id_reg <= s_axi_rid[IDW-1:0];
       end
       if (!ar_live[ar_head] && (ar_head != ar_tail)) ar_head <= ar_head + 1'b1;
       if (ar_take) begin
         ar_live[ar_tail] <= 1'b1;
-        ar_id[ar_tail] <= s_axi_arid;
-        ar_addr[ar_tail] <= s_axi_araddr;
+        ar_id[ar_tail] <= s_axi_arid[IDW-1:0];
+        ar_addr[ar_tail] <= s_axi_araddr[A_BITS-1:0];
         ar_len[ar_tail] <= s_axi_arlen;
         ar_burst[ar_tail] <= s_axi_arburst;
         ar_error[ar_tail] <= burst_error(s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst);
@@ -173,10 +175,10 @@ module scd_axi_order_rules #(
   assign viol_r_extra = s_axi_rvalid && !r_found;
   assign viol_r_last = r_take && r_found && (s_axi_rlast != r_last_due);
   assign viol_r_resp = s_axi_rvalid && r_found && ar_error[r_entry] && (s_axi_rresp != SLVERR);
-  assign viol_r_interleave = s_axi_rvalid && r_open_reg && (s_axi_rid != r_open_id_reg);
+  assign viol_r_interleave = s_axi_rvalid && r_open_reg && (s_axi_rid[IDW-1:0] != r_open_id_reg);
 
   assign r_expect_valid = s_axi_rvalid && r_found && !ar_error[r_entry];
-  assign {r_expect_line, r_expect_half} = beat_line(ar_addr[r_entry], ar_len[r_entry],
+  assign {r_expect_line, r_expect_half} = beat_line(AW'(ar_addr[r_entry]), ar_len[r_entry],
                                                     ar_burst[r_entry], ar_beats[r_entry]);
 
   // ==========================================================================
@@ -201,7 +203,7 @@ module scd_axi_order_rules #(
     b_found = 1'b0;
     b_entry = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (!b_found && aw_live[aw_head+PW'(i)] && (aw_id[aw_head+PW'(i)] == s_axi_bid)) begin
+      if (!b_found && aw_live[aw_head+PW'(i)] && (aw_id[aw_head+PW'(i)] == s_axi_bid[IDW-1:0])) begin
         b_found = 1'b1;
         b_entry = aw_head + PW'(i);
       end
@@ -244,7 +246,7 @@ module scd_axi_order_rules #(
       if (!aw_live[aw_head] && (aw_head != aw_tail)) aw_head <= aw_head + 1'b1;
       if (aw_take) begin
         aw_live[aw_tail] <= 1'b1;
-        aw_id[aw_tail] <= s_axi_awid;
+        aw_id[aw_tail] <= s_axi_awid[IDW-1:0];
         aw_error[aw_tail] <= aw_err;
         aw_w_end[aw_tail] <= aw_w_next;
         aw_line_end[aw_tail] <= aw_line_next;
