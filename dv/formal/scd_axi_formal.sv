@@ -4,36 +4,36 @@
 `include "scd_defs.vh"
 
 module scd_axi_formal #(
-    parameter [`SCD_REQ_PORT_W-1:0] PORT_ID = 3'd1,
-    parameter                       LINES   = 6,
-    parameter                       MAX_LEN = 3,
+    parameter [`SCD_REQ_PORT_W-1:0] PORT_ID   = 3'd1,
+    parameter                       LINES     = 6,
+    parameter                       MAX_LEN   = 3,
     parameter                       ADDR_BITS = 8,
     parameter                       WRITES    = 0
 ) (
-    input logic                         clk,
-    input logic                         aw_id,
-    input logic [         ADDR_BITS-1:0] aw_addr,
-    input logic [   `SCD_AXI_LEN_W-1:0] s_axi_awlen,
-    input logic [                  2:0] s_axi_awsize,
-    input logic [                  1:0] s_axi_awburst,
-    input logic                         aw_valid,
-    input logic [  `SCD_AXI_STRB_W-1:0] s_axi_wstrb,
-    input logic                         w_valid,
-    input logic                         s_axi_bready,
-    input logic                         ar_id,
-    input logic [         ADDR_BITS-1:0] ar_addr,
-    input logic [   `SCD_AXI_LEN_W-1:0] s_axi_arlen,
-    input logic [                  2:0] s_axi_arsize,
-    input logic [                  1:0] s_axi_arburst,
-    input logic                         ar_valid,
-    input logic                         s_axi_rready,
-    input logic                         m_line_ready,
-    input logic                         ret_want,
-    input logic [    $clog2(LINES)-1:0] ret_pick,
-    input logic                         ret_poison,
-    input logic                         ret_foreign,
-    input logic [`SCD_REQ_PORT_W-1:0]   other_port,
-    input logic [`SCD_ROB_SLOT_W-1:0]   other_slot
+    input logic                       clk,
+    input logic                       aw_id,
+    input logic [      ADDR_BITS-1:0] aw_addr,
+    input logic [ `SCD_AXI_LEN_W-1:0] s_axi_awlen,
+    input logic [                2:0] s_axi_awsize,
+    input logic [                1:0] s_axi_awburst,
+    input logic                       aw_valid,
+    input logic [`SCD_AXI_STRB_W-1:0] s_axi_wstrb,
+    input logic                       w_valid,
+    input logic                       s_axi_bready,
+    input logic                       ar_id,
+    input logic [      ADDR_BITS-1:0] ar_addr,
+    input logic [ `SCD_AXI_LEN_W-1:0] s_axi_arlen,
+    input logic [                2:0] s_axi_arsize,
+    input logic [                1:0] s_axi_arburst,
+    input logic                       ar_valid,
+    input logic                       s_axi_rready,
+    input logic                       m_line_ready,
+    input logic                       ret_want,
+    input logic [  $clog2(LINES)-1:0] ret_pick,
+    input logic                       ret_poison,
+    input logic                       ret_foreign,
+    input logic [`SCD_REQ_PORT_W-1:0] other_port,
+    input logic [`SCD_ROB_SLOT_W-1:0] other_slot
 );
 
   // ==========================================================================
@@ -62,7 +62,7 @@ module scd_axi_formal #(
   // ==========================================================================
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
-  wire rst_n = started;
+  wire                         rst_n = started;
 
   // ==========================================================================
   // Design under proof
@@ -158,10 +158,12 @@ module scd_axi_formal #(
   logic [`SCD_AXI_ID_W+`SCD_AXI_ADDR_W+`SCD_AXI_LEN_W+5-1:0] ar_reg;
   logic [`SCD_AXI_STRB_W-1:0] w_reg;
 
-  wire [`SCD_AXI_ID_W+`SCD_AXI_ADDR_W+`SCD_AXI_LEN_W+5-1:0] aw_now =
-      {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst};
-  wire [`SCD_AXI_ID_W+`SCD_AXI_ADDR_W+`SCD_AXI_LEN_W+5-1:0] ar_now =
-      {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst};
+  wire [`SCD_AXI_ID_W+`SCD_AXI_ADDR_W+`SCD_AXI_LEN_W+5-1:0] aw_now = {
+    s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst
+  };
+  wire [`SCD_AXI_ID_W+`SCD_AXI_ADDR_W+`SCD_AXI_LEN_W+5-1:0] ar_now = {
+    s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst
+  };
 
   always_ff @(posedge clk) begin
     aw_hold_reg <= rst_n && s_axi_awvalid && !s_axi_awready;
@@ -187,16 +189,16 @@ module scd_axi_formal #(
   // ==========================================================================
   logic [LINES-1:0]          held;
   logic [LINES-1:0][TAG-1:0] held_addr;
-  logic [LINES-1:0][SW-1:0]  held_slot;
-  logic [PKW-1:0]            free_pick;
+  logic [LINES-1:0][ SW-1:0] held_slot;
+  logic [  PKW-1:0]          free_pick;
   logic                      free_any;
 
   always_comb begin
-    free_any = 1'b0;
+    free_any  = 1'b0;
     free_pick = '0;
     for (int i = LINES - 1; i >= 0; i--) begin
       if (!held[i]) begin
-        free_any = 1'b1;
+        free_any  = 1'b1;
         free_pick = PKW'(i);
       end
     end
@@ -210,9 +212,9 @@ module scd_axi_formal #(
     if (ret_other) assume (other_port != PORT_ID);
   end
 
-  assign rret_valid = ret_own || ret_other;
-  assign rret_port = ret_own ? PORT_ID : other_port;
-  assign rret_slot = ret_own ? held_slot[ret_pick] : other_slot;
+  assign rret_valid  = ret_own || ret_other;
+  assign rret_port   = ret_own ? PORT_ID : other_port;
+  assign rret_slot   = ret_own ? held_slot[ret_pick] : other_slot;
   assign rret_poison = ret_poison;
 
   always_comb begin

@@ -84,52 +84,52 @@ module scd_sched_formal #(
   // ==========================================================================
   // Design under proof
   // ==========================================================================
-  logic                                rd_free_ge1;
-  logic                                rd_free_ge2;
-  logic [                      IW-1:0] rd_free_idx;
-  logic                                wr_free_ge1;
-  logic                                wr_free_ge2;
-  logic [                      IW-1:0] wr_free_idx;
-  logic [                      NB-1:0] bank_open;
-  logic [         NB*`SCD_ROW_W-1:0]   bank_row;
-  logic                                m_cas_valid;
-  logic                                m_cas_write;
-  logic [              `SCD_TAG_W-1:0] m_cas_tag;
-  logic                                m_cas_rank;
-  logic [               `SCD_BG_W-1:0] m_cas_bg;
-  logic [               `SCD_BA_W-1:0] m_cas_ba;
-  logic [              `SCD_COL_W-1:0] m_cas_col;
-  logic                                m_cas_ap;
-  logic                                m_act_valid;
-  logic                                m_act_rank;
-  logic [               `SCD_BG_W-1:0] m_act_bg;
-  logic [               `SCD_BA_W-1:0] m_act_ba;
-  logic [              `SCD_ROW_W-1:0] m_act_row;
-  logic                                m_pre_valid;
-  logic                                m_pre_rank;
-  logic [               `SCD_BG_W-1:0] m_pre_bg;
-  logic [               `SCD_BA_W-1:0] m_pre_ba;
-  logic [                      NP-1:0] slot_valid;
-  logic [            NP*`SCD_CMD_W-1:0] slot_cmd;
-  logic [                      NP-1:0] slot_rank;
-  logic [             NP*`SCD_BG_W-1:0] slot_bg;
-  logic [             NP*`SCD_BA_W-1:0] slot_ba;
-  logic [      NP*`SCD_DRAM_ADDR_W-1:0] slot_addr;
-  logic [            NP*`SCD_SRC_W-1:0] slot_src;
-  logic [            NP*`SCD_TAG_W-1:0] slot_tag;
-  logic                                fwd_valid;
-  logic [                      IW-1:0] fwd_rd_entry;
-  logic [                      IW-1:0] fwd_wr_entry;
-  logic                                fwd_ready;
-  logic                                rd_done_valid;
-  logic [                      IW-1:0] rd_done_entry;
-  logic                                rmw_done_valid;
-  logic [                      IW-1:0] rmw_done_entry;
-  logic                                rmw_done_keep;
-  logic [                   RANKS-1:0] rank_pending;
-  logic                                queues_empty;
-  logic                                rd_fail_valid;
-  logic [              `SCD_TAG_W-1:0] rd_fail_tag;
+  logic                           rd_free_ge1;
+  logic                           rd_free_ge2;
+  logic [                 IW-1:0] rd_free_idx;
+  logic                           wr_free_ge1;
+  logic                           wr_free_ge2;
+  logic [                 IW-1:0] wr_free_idx;
+  logic [                 NB-1:0] bank_open;
+  logic [      NB*`SCD_ROW_W-1:0] bank_row;
+  logic                           m_cas_valid;
+  logic                           m_cas_write;
+  logic [         `SCD_TAG_W-1:0] m_cas_tag;
+  logic                           m_cas_rank;
+  logic [          `SCD_BG_W-1:0] m_cas_bg;
+  logic [          `SCD_BA_W-1:0] m_cas_ba;
+  logic [         `SCD_COL_W-1:0] m_cas_col;
+  logic                           m_cas_ap;
+  logic                           m_act_valid;
+  logic                           m_act_rank;
+  logic [          `SCD_BG_W-1:0] m_act_bg;
+  logic [          `SCD_BA_W-1:0] m_act_ba;
+  logic [         `SCD_ROW_W-1:0] m_act_row;
+  logic                           m_pre_valid;
+  logic                           m_pre_rank;
+  logic [          `SCD_BG_W-1:0] m_pre_bg;
+  logic [          `SCD_BA_W-1:0] m_pre_ba;
+  logic [                 NP-1:0] slot_valid;
+  logic [      NP*`SCD_CMD_W-1:0] slot_cmd;
+  logic [                 NP-1:0] slot_rank;
+  logic [       NP*`SCD_BG_W-1:0] slot_bg;
+  logic [       NP*`SCD_BA_W-1:0] slot_ba;
+  logic [NP*`SCD_DRAM_ADDR_W-1:0] slot_addr;
+  logic [      NP*`SCD_SRC_W-1:0] slot_src;
+  logic [      NP*`SCD_TAG_W-1:0] slot_tag;
+  logic                           fwd_valid;
+  logic [                 IW-1:0] fwd_rd_entry;
+  logic [                 IW-1:0] fwd_wr_entry;
+  logic                           fwd_ready;
+  logic                           rd_done_valid;
+  logic [                 IW-1:0] rd_done_entry;
+  logic                           rmw_done_valid;
+  logic [                 IW-1:0] rmw_done_entry;
+  logic                           rmw_done_keep;
+  logic [              RANKS-1:0] rank_pending;
+  logic                           queues_empty;
+  logic                           rd_fail_valid;
+  logic [         `SCD_TAG_W-1:0] rd_fail_tag;
 
   scd_sched #(
       .RANKS          (RANKS),
@@ -257,8 +257,7 @@ module scd_sched_formal #(
   // ==========================================================================
   // Bank unit: open state from accepted commands, fair ready hints
   // ==========================================================================
-  function automatic integer bank_of(input logic [`SCD_BG_W-1:0] g,
-                                     input logic [`SCD_BA_W-1:0] b);
+  function automatic integer bank_of(input logic [`SCD_BG_W-1:0] g, input logic [`SCD_BA_W-1:0] b);
     bank_of = g * BANKS_PER_GROUP + b;
   endfunction
 
@@ -279,7 +278,7 @@ module scd_sched_formal #(
     end else begin
       if (act_take) begin
         open_reg[act_bank] <= 1'b1;
-        row_reg[act_bank] <= m_act_row;
+        row_reg[act_bank]  <= m_act_row;
       end
       if (pre_take) open_reg[pre_bank] <= 1'b0;
       if (cas_take && m_cas_ap) open_reg[cas_bank] <= 1'b0;
@@ -287,7 +286,7 @@ module scd_sched_formal #(
   end
 
   assign bank_open = open_reg;
-  assign bank_row = row_reg;
+  assign bank_row  = row_reg;
 
   // Accepts follow the open state, and a candidate whose hint is set is
   // accepted, so that a hint seen within FAIR clocks lets it through.
@@ -401,16 +400,17 @@ module scd_sched_formal #(
   wire ret_pop = (ret_count != '0) && (ret_age[0] >= 2) && (done_early || (ret_age[0] >= RETURN));
   wire [`SCD_TAG_W-1:0] head = ret_tag[0];
 
-  assign rd_done_valid = ret_pop && !head[`SCD_TAG_WRQ];
-  assign rd_done_entry = head[IW-1:0];
+  assign rd_done_valid  = ret_pop && !head[`SCD_TAG_WRQ];
+  assign rd_done_entry  = head[IW-1:0];
   assign rmw_done_valid = ret_pop && head[`SCD_TAG_WRQ];
   assign rmw_done_entry = head[IW-1:0];
-  assign rmw_done_keep = ret_keep[0];
+  assign rmw_done_keep  = ret_keep[0];
 
   // scrub keep chosen once per entry
   logic [WR_ENTRIES-1:0] keep_reg;
   always_ff @(posedge clk) begin
-    if (s_ins_valid && s_ins_write) keep_reg[wr_free_idx[$clog2(WR_ENTRIES)-1:0]] <= !s_ins_scrub || s_ins_keep;
+    if (s_ins_valid && s_ins_write)
+      keep_reg[wr_free_idx[$clog2(WR_ENTRIES)-1:0]] <= !s_ins_scrub || s_ins_keep;
   end
 
   logic [QN-1:0][`SCD_TAG_W-1:0] next_tag;
@@ -419,15 +419,16 @@ module scd_sched_formal #(
   logic [QW-1:0] next_count;
 
   always_comb begin
-    next_tag = ret_tag;
-    next_keep = ret_keep;
+    next_tag   = ret_tag;
+    next_keep  = ret_keep;
     next_count = ret_count;
-    for (int i = 0; i < QN; i++) next_age[i] = (ret_age[i] == AW'(RETURN)) ? ret_age[i] : ret_age[i] + 1'b1;
+    for (int i = 0; i < QN; i++)
+    next_age[i] = (ret_age[i] == AW'(RETURN)) ? ret_age[i] : ret_age[i] + 1'b1;
     if (ret_pop) begin
       for (int i = 0; i < QN - 1; i++) begin
-        next_tag[i] = next_tag[i+1];
+        next_tag[i]  = next_tag[i+1];
         next_keep[i] = next_keep[i+1];
-        next_age[i] = next_age[i+1];
+        next_age[i]  = next_age[i+1];
       end
       next_count = next_count - 1'b1;
     end
@@ -449,15 +450,15 @@ module scd_sched_formal #(
     if (!rst_n) begin
       ret_count <= '0;
       for (int i = 0; i < QN; i++) begin
-        ret_tag[i] <= '0;
+        ret_tag[i]  <= '0;
         ret_keep[i] <= 1'b0;
-        ret_age[i] <= '0;
+        ret_age[i]  <= '0;
       end
     end else begin
       ret_count <= next_count;
-      ret_tag <= next_tag;
-      ret_keep <= next_keep;
-      ret_age <= next_age;
+      ret_tag   <= next_tag;
+      ret_keep  <= next_keep;
+      ret_age   <= next_age;
     end
   end
 
@@ -542,8 +543,10 @@ module scd_sched_formal #(
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (rst_n && (CHECK_AGE == 0)) begin
-      a_pick : assert (!viol_read_pick && !viol_write_pick && !viol_merge_pick && !viol_forward_pick);
-      a_order : assert (!viol_read_after_write && !viol_forward_source && !viol_write_after_read &&
+      a_pick :
+      assert (!viol_read_pick && !viol_write_pick && !viol_merge_pick && !viol_forward_pick);
+      a_order :
+      assert (!viol_read_after_write && !viol_forward_source && !viol_write_after_read &&
                         !viol_write_after_write);
     end
     if (rst_n && (CHECK_AGE != 0)) a_age : assert (!viol_age);

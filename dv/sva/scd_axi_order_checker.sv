@@ -6,36 +6,36 @@
 module scd_axi_order_checker #(
     parameter DEPTH = 64
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic [   `SCD_AXI_ID_W-1:0] s_axi_awid,
-    input logic [ `SCD_AXI_ADDR_W-1:0] s_axi_awaddr,
-    input logic [  `SCD_AXI_LEN_W-1:0] s_axi_awlen,
-    input logic [                 2:0] s_axi_awsize,
-    input logic [                 1:0] s_axi_awburst,
-    input logic                        s_axi_awvalid,
-    input logic                        s_axi_awready,
-    input logic                        s_axi_wvalid,
-    input logic                        s_axi_wready,
-    input logic [   `SCD_AXI_ID_W-1:0] s_axi_bid,
-    input logic [                 1:0] s_axi_bresp,
-    input logic                        s_axi_bvalid,
-    input logic                        s_axi_bready,
-    input logic [   `SCD_AXI_ID_W-1:0] s_axi_arid,
-    input logic [ `SCD_AXI_ADDR_W-1:0] s_axi_araddr,
-    input logic [  `SCD_AXI_LEN_W-1:0] s_axi_arlen,
-    input logic [                 2:0] s_axi_arsize,
-    input logic [                 1:0] s_axi_arburst,
-    input logic                        s_axi_arvalid,
-    input logic                        s_axi_arready,
-    input logic [   `SCD_AXI_ID_W-1:0] s_axi_rid,
-    input logic [                 1:0] s_axi_rresp,
-    input logic                        s_axi_rlast,
-    input logic                        s_axi_rvalid,
-    input logic                        s_axi_rready,
-    input logic                        m_line_valid,
-    input logic                        m_line_ready,
-    input logic                        m_line_write
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [  `SCD_AXI_ID_W-1:0] s_axi_awid,
+    input logic [`SCD_AXI_ADDR_W-1:0] s_axi_awaddr,
+    input logic [ `SCD_AXI_LEN_W-1:0] s_axi_awlen,
+    input logic [                2:0] s_axi_awsize,
+    input logic [                1:0] s_axi_awburst,
+    input logic                       s_axi_awvalid,
+    input logic                       s_axi_awready,
+    input logic                       s_axi_wvalid,
+    input logic                       s_axi_wready,
+    input logic [  `SCD_AXI_ID_W-1:0] s_axi_bid,
+    input logic [                1:0] s_axi_bresp,
+    input logic                       s_axi_bvalid,
+    input logic                       s_axi_bready,
+    input logic [  `SCD_AXI_ID_W-1:0] s_axi_arid,
+    input logic [`SCD_AXI_ADDR_W-1:0] s_axi_araddr,
+    input logic [ `SCD_AXI_LEN_W-1:0] s_axi_arlen,
+    input logic [                2:0] s_axi_arsize,
+    input logic [                1:0] s_axi_arburst,
+    input logic                       s_axi_arvalid,
+    input logic                       s_axi_arready,
+    input logic [  `SCD_AXI_ID_W-1:0] s_axi_rid,
+    input logic [                1:0] s_axi_rresp,
+    input logic                       s_axi_rlast,
+    input logic                       s_axi_rvalid,
+    input logic                       s_axi_rready,
+    input logic                       m_line_valid,
+    input logic                       m_line_ready,
+    input logic                       m_line_write
 );
 
   logic viol_r_extra;
@@ -100,12 +100,14 @@ module scd_axi_order_checker #(
   else $error("scd_axi_order_checker: R beat for ID %0h with no outstanding burst", s_axi_rid);
   a_r_last :
   assert property (@(posedge clk) disable iff (!rst_n) !viol_r_last)
-  else $error("scd_axi_order_checker: RLAST %0d off the last beat of ID %0h", s_axi_rlast,
-              s_axi_rid);
+  else
+    $error("scd_axi_order_checker: RLAST %0d off the last beat of ID %0h", s_axi_rlast, s_axi_rid);
   a_r_resp :
   assert property (@(posedge clk) disable iff (!rst_n) !viol_r_resp)
-  else $error("scd_axi_order_checker: illegal read burst of ID %0h answered without SLVERR",
-              s_axi_rid);
+  else
+    $error(
+        "scd_axi_order_checker: illegal read burst of ID %0h answered without SLVERR", s_axi_rid
+    );
   a_r_interleave :
   assert property (@(posedge clk) disable iff (!rst_n) !viol_r_interleave)
   else $error("scd_axi_order_checker: R beat of ID %0h inside another burst", s_axi_rid);

@@ -84,15 +84,14 @@ module scd_axi_order_rules #(
   endfunction
 
   // line of beat k
-  function automatic logic [`SCD_LINE_ADDR_W:0] beat_line(input logic [AW-1:0] addr,
-                                                           input logic [LW-1:0] len,
-                                                           input logic [1:0] burst,
-                                                           input logic [LW-1:0] k);
+  function automatic logic [`SCD_LINE_ADDR_W:0] beat_line(
+      input logic [AW-1:0] addr, input logic [LW-1:0] len, input logic [1:0] burst,
+      input logic [LW-1:0] k);
     logic [AW-6:0] first;
     logic [AW-6:0] mask;
     logic [AW-6:0] beat;
     first = addr[AW-1:5];
-    mask = (AW - 5)'(len);
+    mask  = (AW - 5)'(len);
     if (burst == 2'b10) beat = (first & ~mask) | ((first + (AW - 5)'(k)) & mask);
     else beat = first + (AW - 5)'(k);
     beat_line = beat;
@@ -101,21 +100,21 @@ module scd_axi_order_rules #(
   // ==========================================================================
   // Read bursts in AR order
   // ==========================================================================
-  logic [DEPTH-1:0]                     ar_live;
-  logic [DEPTH-1:0][IDW-1:0]            ar_id;
-  logic [DEPTH-1:0][A_BITS-1:0]         ar_addr;
-  logic [DEPTH-1:0][LW-1:0]             ar_len;
-  logic [DEPTH-1:0][1:0]                ar_burst;
-  logic [DEPTH-1:0]                     ar_error;
-  logic [DEPTH-1:0][LW-1:0]             ar_beats;
-  logic [PW-1:0]                        ar_head;
-  logic [PW-1:0]                        ar_tail;
-  logic                                 r_open_reg;
-  logic [IDW-1:0]                       r_open_id_reg;
+  logic [DEPTH-1:0]             ar_live;
+  logic [DEPTH-1:0][   IDW-1:0] ar_id;
+  logic [DEPTH-1:0][A_BITS-1:0] ar_addr;
+  logic [DEPTH-1:0][    LW-1:0] ar_len;
+  logic [DEPTH-1:0][       1:0] ar_burst;
+  logic [DEPTH-1:0]             ar_error;
+  logic [DEPTH-1:0][    LW-1:0] ar_beats;
+  logic [   PW-1:0]             ar_head;
+  logic [   PW-1:0]             ar_tail;
+  logic                         r_open_reg;
+  logic [  IDW-1:0]             r_open_id_reg;
 
-  logic          r_found;
-  logic [PW-1:0] r_entry;
-  logic [PW-1:0] slot;
+  logic                         r_found;
+  logic [   PW-1:0]             r_entry;
+  logic [   PW-1:0]             slot;
 
   always_comb begin
     r_found = 1'b0;
@@ -178,8 +177,9 @@ module scd_axi_order_rules #(
   assign viol_r_interleave = s_axi_rvalid && r_open_reg && (s_axi_rid[IDW-1:0] != r_open_id_reg);
 
   assign r_expect_valid = s_axi_rvalid && r_found && !ar_error[r_entry];
-  assign {r_expect_line, r_expect_half} = beat_line(AW'(ar_addr[r_entry]), ar_len[r_entry],
-                                                    ar_burst[r_entry], ar_beats[r_entry]);
+  assign {r_expect_line, r_expect_half} = beat_line(
+      AW'(ar_addr[r_entry]), ar_len[r_entry], ar_burst[r_entry], ar_beats[r_entry]
+  );
 
   // ==========================================================================
   // Write bursts in AW order, with the W beats and lines they need
@@ -187,17 +187,17 @@ module scd_axi_order_rules #(
   logic [DEPTH-1:0]          aw_live;
   logic [DEPTH-1:0][IDW-1:0] aw_id;
   logic [DEPTH-1:0]          aw_error;
-  logic [DEPTH-1:0][CW-1:0]  aw_w_end;
-  logic [DEPTH-1:0][CW-1:0]  aw_line_end;
-  logic [PW-1:0]             aw_head;
-  logic [PW-1:0]             aw_tail;
-  logic [CW-1:0]             w_total;
-  logic [CW-1:0]             w_booked;
-  logic [CW-1:0]             line_total;
-  logic [CW-1:0]             line_booked;
+  logic [DEPTH-1:0][ CW-1:0] aw_w_end;
+  logic [DEPTH-1:0][ CW-1:0] aw_line_end;
+  logic [   PW-1:0]          aw_head;
+  logic [   PW-1:0]          aw_tail;
+  logic [   CW-1:0]          w_total;
+  logic [   CW-1:0]          w_booked;
+  logic [   CW-1:0]          line_total;
+  logic [   CW-1:0]          line_booked;
 
-  logic          b_found;
-  logic [PW-1:0] b_entry;
+  logic                      b_found;
+  logic [   PW-1:0]          b_entry;
 
   always_comb begin
     b_found = 1'b0;
@@ -213,8 +213,9 @@ module scd_axi_order_rules #(
   wire aw_take = s_axi_awvalid && s_axi_awready;
   wire aw_err = burst_error(s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst);
   wire [CW-1:0] aw_w_next = w_booked + CW'(s_axi_awlen) + 1'b1;
-  wire [CW-1:0] aw_line_next = line_booked +
-      (aw_err ? '0 : CW'(burst_lines(s_axi_awaddr, s_axi_awlen, s_axi_awburst)));
+  wire [CW-1:0] aw_line_next = line_booked + (aw_err ? '0 : CW'(burst_lines(
+      s_axi_awaddr, s_axi_awlen, s_axi_awburst
+  )));
   wire b_take = s_axi_bvalid && s_axi_bready;
 
   // counts are compared as differences so that they may wrap
@@ -258,8 +259,11 @@ module scd_axi_order_rules #(
   end
 
   assign viol_b_extra = s_axi_bvalid && !b_found;
-  assign viol_b_early = s_axi_bvalid && b_found &&
-      !(reached(w_total, aw_w_end[b_entry]) && reached(line_total, aw_line_end[b_entry]));
+  assign viol_b_early = s_axi_bvalid && b_found && !(reached(
+      w_total, aw_w_end[b_entry]
+  ) && reached(
+      line_total, aw_line_end[b_entry]
+  ));
   assign viol_b_resp = s_axi_bvalid && b_found && (aw_error[b_entry] != (s_axi_bresp == SLVERR));
   assign viol_overflow = (ar_take && (ar_tail + 1'b1 == ar_head)) ||
                          (aw_take && (aw_tail + 1'b1 == aw_head));

@@ -9,61 +9,61 @@ module scd_sched_order_rules #(
     parameter SLACK      = 2048,
     parameter WAIT_W     = 20
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic [            `SCD_CFG_SCH_W-1:0] cfg_sched,
-    input  logic [            `SCD_CFG_ERR_W-1:0] cfg_err,
-    input  logic                                  s_ins_valid,
-    input  logic                                  s_ins_write,
-    input  logic                                  s_ins_rank,
-    input  logic [                 `SCD_BG_W-1:0] s_ins_bg,
-    input  logic [                 `SCD_BA_W-1:0] s_ins_ba,
-    input  logic [                `SCD_ROW_W-1:0] s_ins_row,
-    input  logic [                `SCD_COL_W-1:0] s_ins_col,
-    input  logic                                  s_ins_full,
-    input  logic                                  s_ins_scrub,
-    input  logic [               `SCD_FEAT_W-1:0] cfg_feat,
-    input  logic [                `SCD_IDX_W-1:0] rd_free_idx,
-    input  logic [                `SCD_IDX_W-1:0] wr_free_idx,
-    input  logic [                           1:0] rank_hold,
-    input  logic                                  m_cas_valid,
-    input  logic                                  m_cas_write,
-    input  logic [                `SCD_TAG_W-1:0] m_cas_tag,
-    input  logic                                  cas_accept,
-    input  logic [               `SCD_PHASES-1:0] slot_valid,
-    input  logic [    `SCD_PHASES*`SCD_CMD_W-1:0] slot_cmd,
-    input  logic [    `SCD_PHASES*`SCD_SRC_W-1:0] slot_src,
-    input  logic [    `SCD_PHASES*`SCD_TAG_W-1:0] slot_tag,
-    input  logic                                  fwd_valid,
-    input  logic [                `SCD_IDX_W-1:0] fwd_rd_entry,
-    input  logic [                `SCD_IDX_W-1:0] fwd_wr_entry,
-    input  logic                                  fwd_ready,
-    input  logic                                  rd_done_valid,
-    input  logic [                `SCD_IDX_W-1:0] rd_done_entry,
-    input  logic                                  rmw_done_valid,
-    input  logic [                `SCD_IDX_W-1:0] rmw_done_entry,
-    input  logic                                  rmw_done_keep,
-    input  logic [               `SCD_TIME_W-1:0] err_now,
-    input  logic                                  err_freeze,
-    input  logic                                  err_rd_hold,
-    input  logic                                  rb_valid,
-    input  logic                                  rb_rd_en,
-    input  logic                                  rb_rd_all,
-    input  logic [               `SCD_TIME_W-1:0] rb_rd_since,
-    input  logic                                  rb_rd_count,
-    input  logic                                  rb_fail_valid,
-    input  logic [                `SCD_TAG_W-1:0] rb_fail_tag,
-    input  logic                                  rb_wr_en,
-    input  logic [               `SCD_TIME_W-1:0] rb_wr_since,
-    output logic                                  viol_read_pick,
-    output logic                                  viol_write_pick,
-    output logic                                  viol_merge_pick,
-    output logic                                  viol_forward_pick,
-    output logic                                  viol_read_after_write,
-    output logic                                  viol_forward_source,
-    output logic                                  viol_write_after_read,
-    output logic                                  viol_write_after_write,
-    output logic                                  viol_age
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic [        `SCD_CFG_SCH_W-1:0] cfg_sched,
+    input  logic [        `SCD_CFG_ERR_W-1:0] cfg_err,
+    input  logic                              s_ins_valid,
+    input  logic                              s_ins_write,
+    input  logic                              s_ins_rank,
+    input  logic [             `SCD_BG_W-1:0] s_ins_bg,
+    input  logic [             `SCD_BA_W-1:0] s_ins_ba,
+    input  logic [            `SCD_ROW_W-1:0] s_ins_row,
+    input  logic [            `SCD_COL_W-1:0] s_ins_col,
+    input  logic                              s_ins_full,
+    input  logic                              s_ins_scrub,
+    input  logic [           `SCD_FEAT_W-1:0] cfg_feat,
+    input  logic [            `SCD_IDX_W-1:0] rd_free_idx,
+    input  logic [            `SCD_IDX_W-1:0] wr_free_idx,
+    input  logic [                       1:0] rank_hold,
+    input  logic                              m_cas_valid,
+    input  logic                              m_cas_write,
+    input  logic [            `SCD_TAG_W-1:0] m_cas_tag,
+    input  logic                              cas_accept,
+    input  logic [           `SCD_PHASES-1:0] slot_valid,
+    input  logic [`SCD_PHASES*`SCD_CMD_W-1:0] slot_cmd,
+    input  logic [`SCD_PHASES*`SCD_SRC_W-1:0] slot_src,
+    input  logic [`SCD_PHASES*`SCD_TAG_W-1:0] slot_tag,
+    input  logic                              fwd_valid,
+    input  logic [            `SCD_IDX_W-1:0] fwd_rd_entry,
+    input  logic [            `SCD_IDX_W-1:0] fwd_wr_entry,
+    input  logic                              fwd_ready,
+    input  logic                              rd_done_valid,
+    input  logic [            `SCD_IDX_W-1:0] rd_done_entry,
+    input  logic                              rmw_done_valid,
+    input  logic [            `SCD_IDX_W-1:0] rmw_done_entry,
+    input  logic                              rmw_done_keep,
+    input  logic [           `SCD_TIME_W-1:0] err_now,
+    input  logic                              err_freeze,
+    input  logic                              err_rd_hold,
+    input  logic                              rb_valid,
+    input  logic                              rb_rd_en,
+    input  logic                              rb_rd_all,
+    input  logic [           `SCD_TIME_W-1:0] rb_rd_since,
+    input  logic                              rb_rd_count,
+    input  logic                              rb_fail_valid,
+    input  logic [            `SCD_TAG_W-1:0] rb_fail_tag,
+    input  logic                              rb_wr_en,
+    input  logic [           `SCD_TIME_W-1:0] rb_wr_since,
+    output logic                              viol_read_pick,
+    output logic                              viol_write_pick,
+    output logic                              viol_merge_pick,
+    output logic                              viol_forward_pick,
+    output logic                              viol_read_after_write,
+    output logic                              viol_forward_source,
+    output logic                              viol_write_after_read,
+    output logic                              viol_write_after_write,
+    output logic                              viol_age
 );
 
   // ==========================================================================
@@ -114,17 +114,17 @@ module scd_sched_order_rules #(
         if ((slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_RD) ||
             (slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_RDA)) begin
           for (int e = 0; e < NR; e++)
-            if (!slot_tag[p*`SCD_TAG_W+`SCD_TAG_WRQ] &&
-                (slot_tag[p*`SCD_TAG_W+:IW] == IW'(e))) rd_on_slot[e] = 1'b1;
+          if (!slot_tag[p*`SCD_TAG_W+`SCD_TAG_WRQ] && (slot_tag[p*`SCD_TAG_W+:IW] == IW'(e)))
+            rd_on_slot[e] = 1'b1;
           for (int e = 0; e < NW; e++)
-            if (slot_tag[p*`SCD_TAG_W+`SCD_TAG_WRQ] &&
-                (slot_tag[p*`SCD_TAG_W+:IW] == IW'(e))) merge_on_slot[e] = 1'b1;
+          if (slot_tag[p*`SCD_TAG_W+`SCD_TAG_WRQ] && (slot_tag[p*`SCD_TAG_W+:IW] == IW'(e)))
+            merge_on_slot[e] = 1'b1;
         end
         if ((slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_WR) ||
             (slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_WRA)) begin
           for (int e = 0; e < NW; e++)
-            if (slot_tag[p*`SCD_TAG_W+`SCD_TAG_WRQ] &&
-                (slot_tag[p*`SCD_TAG_W+:IW] == IW'(e))) wr_on_slot[e] = 1'b1;
+          if (slot_tag[p*`SCD_TAG_W+`SCD_TAG_WRQ] && (slot_tag[p*`SCD_TAG_W+:IW] == IW'(e)))
+            wr_on_slot[e] = 1'b1;
         end
       end
     end
@@ -138,13 +138,13 @@ module scd_sched_order_rules #(
   logic [NR-1:0]             rd_picked;
   logic [NR-1:0]             rd_forwarded;
   logic [NR-1:0]             rd_failed;
-  logic [NR-1:0][3:0]        rd_charges;
-  logic [NR-1:0][TW-1:0]     rd_stamp;
+  logic [NR-1:0][       3:0] rd_charges;
+  logic [NR-1:0][    TW-1:0] rd_stamp;
   logic [NR-1:0]             rd_stale;
-  logic [NR-1:0][TW-1:0]     rd_since_issue;
+  logic [NR-1:0][    TW-1:0] rd_since_issue;
   logic [NR-1:0][WAIT_W-1:0] rd_wait;
-  logic [NR-1:0][NW-1:0]     rd_older_writes;
-  logic [NR-1:0][NW-1:0]     rd_sources;
+  logic [NR-1:0][    NW-1:0] rd_older_writes;
+  logic [NR-1:0][    NW-1:0] rd_sources;
 
   // ==========================================================================
   // Write entry shadow
@@ -158,38 +158,38 @@ module scd_sched_order_rules #(
   logic [NW-1:0]             wr_merged;
   logic [NW-1:0]             wr_written;
   logic [NW-1:0]             wr_failed;
-  logic [NW-1:0][3:0]        wr_charges;
-  logic [NW-1:0][TW-1:0]     wr_merge_stamp;
-  logic [NW-1:0][TW-1:0]     wr_stamp;
+  logic [NW-1:0][       3:0] wr_charges;
+  logic [NW-1:0][    TW-1:0] wr_merge_stamp;
+  logic [NW-1:0][    TW-1:0] wr_stamp;
   logic [NW-1:0]             wr_merge_stale;
   logic [NW-1:0]             wr_stale;
-  logic [NW-1:0][TW-1:0]     wr_merge_since;
-  logic [NW-1:0][TW-1:0]     wr_since_issue;
+  logic [NW-1:0][    TW-1:0] wr_merge_since;
+  logic [NW-1:0][    TW-1:0] wr_since_issue;
   logic [NW-1:0][WAIT_W-1:0] wr_wait;
-  logic [NW-1:0][NR-1:0]     wr_older_reads;
-  logic [NW-1:0][NW-1:0]     wr_older_writes;
-  logic [NW-1:0][NW-1:0]     wr_prior;
+  logic [NW-1:0][    NR-1:0] wr_older_reads;
+  logic [NW-1:0][    NW-1:0] wr_older_writes;
+  logic [NW-1:0][    NW-1:0] wr_prior;
 
   // ==========================================================================
   // Rollback selection, following the rollback table of the unit interfaces
   // ==========================================================================
-  logic [NR-1:0] rd_back;
-  logic [NR-1:0] rd_fail_now;
-  logic [NW-1:0] merge_back;
-  logic [NW-1:0] merge_fail_now;
-  logic [NW-1:0] wr_back;
-  logic [TW-1:0] stamp;
-  logic          old;
+  logic [NR-1:0]             rd_back;
+  logic [NR-1:0]             rd_fail_now;
+  logic [NW-1:0]             merge_back;
+  logic [NW-1:0]             merge_fail_now;
+  logic [NW-1:0]             wr_back;
+  logic [TW-1:0]             stamp;
+  logic                      old;
 
-  wire charge = rb_valid && rb_rd_en && rb_rd_count && rb_fail_valid;
+  wire                       charge = rb_valid && rb_rd_en && rb_rd_count && rb_fail_valid;
 
   // writes completed in this clock
-  logic [NW-1:0] write_take;
-  logic [NW-1:0] scrub_clean;
+  logic [NW-1:0]             write_take;
+  logic [NW-1:0]             scrub_clean;
 
   always_comb begin
     for (int e = 0; e < NW; e++) begin
-      write_take[e] = cas_take && cas_wq && m_cas_write && (cas_entry == IW'(e));
+      write_take[e]  = cas_take && cas_wq && m_cas_write && (cas_entry == IW'(e));
       scrub_clean[e] = rmw_done_valid && !rmw_done_keep && (rmw_done_entry == IW'(e));
     end
   end
@@ -204,10 +204,12 @@ module scd_sched_order_rules #(
     old = 1'b0;
     for (int e = 0; e < NR; e++) begin
       stamp = rd_on_slot[e] ? err_now : rd_stamp[e];
-      old = !rd_on_slot[e] && rd_stale[e];
+      old   = !rd_on_slot[e] && rd_stale[e];
       if (rb_valid && rb_rd_en && rd_live[e] && rd_picked[e] && !rd_forwarded[e] &&
           !rd_failed[e] && !(rd_done_valid && (rd_done_entry == IW'(e))) &&
-          (rb_rd_all || (!old && at_or_after(stamp, rb_rd_since)))) begin
+          (rb_rd_all || (!old && at_or_after(
+              stamp, rb_rd_since
+          )))) begin
         if (charge && !rb_fail_tag[`SCD_TAG_WRQ] && (rb_fail_tag[IW-1:0] == IW'(e)) &&
             (rd_charges[e] + 4'd1 >= retry_max))
           rd_fail_now[e] = 1'b1;
@@ -216,19 +218,22 @@ module scd_sched_order_rules #(
     end
     for (int e = 0; e < NW; e++) begin
       stamp = merge_on_slot[e] ? err_now : wr_merge_stamp[e];
-      old = !merge_on_slot[e] && wr_merge_stale[e];
+      old   = !merge_on_slot[e] && wr_merge_stale[e];
       if (rb_valid && rb_rd_en && wr_valid[e] && wr_merge_out[e] && !wr_merged[e] &&
           !wr_failed[e] && !(rmw_done_valid && (rmw_done_entry == IW'(e))) &&
-          (rb_rd_all || (!old && at_or_after(stamp, rb_rd_since)))) begin
+          (rb_rd_all || (!old && at_or_after(
+              stamp, rb_rd_since
+          )))) begin
         if (charge && rb_fail_tag[`SCD_TAG_WRQ] && (rb_fail_tag[IW-1:0] == IW'(e)) &&
             (wr_charges[e] + 4'd1 >= retry_max))
           merge_fail_now[e] = 1'b1;
         else merge_back[e] = 1'b1;
       end
       stamp = wr_on_slot[e] ? err_now : wr_stamp[e];
-      old = !wr_on_slot[e] && wr_stale[e];
-      if (rb_valid && rb_wr_en && wr_valid[e] && wr_written[e] && !old &&
-          at_or_after(stamp, rb_wr_since))
+      old   = !wr_on_slot[e] && wr_stale[e];
+      if (rb_valid && rb_wr_en && wr_valid[e] && wr_written[e] && !old && at_or_after(
+              stamp, rb_wr_since
+          ))
         wr_back[e] = 1'b1;
     end
   end
@@ -295,7 +300,7 @@ module scd_sched_order_rules #(
         end
         if (rd_back[e]) begin
           rd_picked[e] <= 1'b0;
-          rd_wait[e] <= '0;
+          rd_wait[e]   <= '0;
           if (charge && !rb_fail_tag[`SCD_TAG_WRQ] && (rb_fail_tag[IW-1:0] == IW'(e)))
             rd_charges[e] <= rd_charges[e] + 4'd1;
         end
@@ -362,7 +367,7 @@ module scd_sched_order_rules #(
         // allowed one more write but no longer timed.
         if (wr_back[e]) begin
           wr_written[e] <= 1'b0;
-          wr_unsure[e] <= 1'b1;
+          wr_unsure[e]  <= 1'b1;
         end
         for (int r = 0; r < NR; r++) begin
           if ((rd_done_valid && (rd_done_entry == IW'(r))) || (fwd_take && (fwd_rd_entry == IW'(r))))
@@ -389,10 +394,10 @@ module scd_sched_order_rules #(
           wr_scrub[e] <= s_ins_scrub;
           wr_whole[e] <= s_ins_full && !s_ins_scrub;
           for (int w = 0; w < NW; w++)
-            if (s_ins_scrub && wr_valid[w] && (w != e) && (wr_line[w] == ins_line))
-              wr_unsure[e] <= 1'b1;
+          if (s_ins_scrub && wr_valid[w] && (w != e) && (wr_line[w] == ins_line))
+            wr_unsure[e] <= 1'b1;
           for (int r = 0; r < NR; r++)
-            wr_older_reads[e][r] <= rd_live[r] && !rd_forwarded[r] &&
+          wr_older_reads[e][r] <= rd_live[r] && !rd_forwarded[r] &&
                                     !(rd_done_valid && (rd_done_entry == IW'(r))) &&
                                     !(fwd_take && (fwd_rd_entry == IW'(r))) &&
                                     (rd_line[r] == ins_line);
@@ -417,17 +422,17 @@ module scd_sched_order_rules #(
   always_comb begin
     rd_late = '0;
     wr_late = '0;
-    for (int e = 0; e < NR; e++) rd_late[e] = rd_live[e] && !rd_picked[e] && (rd_wait[e] > age_limit);
+    for (int e = 0; e < NR; e++)
+    rd_late[e] = rd_live[e] && !rd_picked[e] && (rd_wait[e] > age_limit);
     for (int e = 0; e < NW; e++)
-      wr_late[e] = wr_valid[e] && !wr_written[e] && !wr_scrub[e] && !wr_unsure[e] &&
+    wr_late[e] = wr_valid[e] && !wr_written[e] && !wr_scrub[e] && !wr_unsure[e] &&
                    (wr_wait[e] > age_limit);
   end
 
   always_comb begin
     younger_pending = 1'b0;
     for (int w = 0; w < NW; w++)
-      if (rd_older_writes[fwd_rd_entry][w] && wr_prior[w][fwd_wr_entry])
-        younger_pending = 1'b1;
+    if (rd_older_writes[fwd_rd_entry][w] && wr_prior[w][fwd_wr_entry]) younger_pending = 1'b1;
   end
 
   // exactly-once picks
