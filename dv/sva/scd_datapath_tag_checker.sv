@@ -13,6 +13,8 @@ module scd_datapath_tag_checker #(
     input logic                          queue_pop,
     input logic                          queue_m_valid,
     input logic                          complete,
+    input logic [                   1:0] complete_phase,
+    input logic [                   1:0] line_phase,
     input logic                          bypass_release,
     input logic                          queue_release,
     input logic                          rel_valid,
@@ -39,6 +41,10 @@ module scd_datapath_tag_checker #(
 
   a_line_queue_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_m_valid);
+
+  // The line window is steered by count_reg before the walk
+  a_line_window :
+  assert property (@(posedge clk) disable iff (!rst_n) complete |-> (complete_phase == line_phase));
 
   a_one_release :
   assert property (@(posedge clk) disable iff (!rst_n) !(bypass_release && queue_release));

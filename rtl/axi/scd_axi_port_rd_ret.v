@@ -122,8 +122,9 @@ module scd_axi_port_rd_ret #(
   // Ready bursts and pick
   // ==========================================================================
   // A burst may start when it is the oldest held burst of its ID and either
-  // is in error or has every line in the ROB, counting a line written in
-  // this clock. The oldest such burst is picked.
+  // is in error or has every line in the ROB. The oldest such burst is
+  // picked. A line written in this clock is not counted here, so the pick
+  // waits on registers only.
   wire [BURSTS-1:0] ready;
   wire [BURSTS-1:0] fill_hit;
 
@@ -134,9 +135,7 @@ module scd_axi_port_rd_ret #(
       wire               lines_in;
 
       assign fill_hit[entry] = rob_write && (fill_tag == entry);
-      assign lines_in = alloc_done_reg[entry] &&
-                        ((unfilled == {COUNT_W{1'b0}}) ||
-                         ((unfilled == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && fill_hit[entry]));
+      assign lines_in = alloc_done_reg[entry] && (unfilled == {COUNT_W{1'b0}});
       assign ready[entry] = live_reg[entry] && !has_pred_reg[entry] &&
                             (error_reg[entry] || lines_in);
     end
@@ -167,7 +166,8 @@ module scd_axi_port_rd_ret #(
   // Beat walk
   // ==========================================================================
   // The burst being sent is held in registers once its first beat is out.
-  // Before that, the head is the picked burst, read straight from the table.
+  // Before that, the head is the picked burst, read straight from the table,
+  // or with no burst picked, the burst of the line written in this clock.
   reg started_reg;
   reg [TAG_W-1:0] cur_tag_reg;
   reg [ID_W-1:0] cur_id_reg;
@@ -179,16 +179,37 @@ module scd_axi_port_rd_ret #(
   reg cur_fold_reg;
   reg [SLOT_W-1:0] fold_slot_reg;
 
+  // Table reads for the picked and the filled burst
+  wire [ID_W-1:0] pick_id = id_reg[ID_W*pick_tag+:ID_W];
+  wire [WRAP_W-1:0] pick_wrap = wrap_reg[WRAP_W*pick_tag+:WRAP_W];
+  wire [SLOT_W-1:0] pick_slot = first_slot_reg[SLOT_W*pick_tag+:SLOT_W];
+  wire [WRAP_W-1:0] pick_beat = beat_reg[WRAP_W*pick_tag+:WRAP_W];
+  wire [LEN_W-1:0] pick_len = len_reg[LEN_W*pick_tag+:LEN_W];
+  wire [ID_W-1:0] fill_id = id_reg[ID_W*fill_tag+:ID_W];
+  wire [WRAP_W-1:0] fill_wrap = wrap_reg[WRAP_W*fill_tag+:WRAP_W];
+  wire [SLOT_W-1:0] fill_slot = first_slot_reg[SLOT_W*fill_tag+:SLOT_W];
+  wire [WRAP_W-1:0] fill_beat = beat_reg[WRAP_W*fill_tag+:WRAP_W];
+  wire [LEN_W-1:0] fill_len = len_reg[LEN_W*fill_tag+:LEN_W];
+  wire [COUNT_W-1:0] fill_unfilled = unfilled_reg[COUNT_W*fill_tag+:COUNT_W];
+
+  // Issue head, from registers only
   wire head_valid = started_reg || pick_valid;
-  wire [TAG_W-1:0] head_tag = started_reg ? cur_tag_reg : pick_tag;
-  wire [ID_W-1:0] head_id = started_reg ? cur_id_reg : id_reg[ID_W*pick_tag+:ID_W];
-  wire head_error = started_reg ? cur_error_reg : error_reg[pick_tag];
-  wire head_fold = started_reg ? cur_fold_reg : fold_reg[pick_tag];
-  wire [WRAP_W-1:0] head_wrap = started_reg ? cur_wrap_reg : wrap_reg[WRAP_W*pick_tag+:WRAP_W];
-  wire [SLOT_W-1:0] owed_slot = started_reg ? cur_slot_reg :
-                                first_slot_reg[SLOT_W*pick_tag+:SLOT_W];
-  wire [WRAP_W-1:0] cur_beat = started_reg ? cur_beat_reg : beat_reg[WRAP_W*pick_tag+:WRAP_W];
-  wire [LEN_W-1:0] cur_rem = started_reg ? rem_reg : len_reg[LEN_W*pick_tag+:LEN_W];
+  wire [ID_W-1:0] issue_id = started_reg ? cur_id_reg : pick_id;
+  wire issue_error = started_reg ? cur_error_reg : error_reg[pick_tag];
+  wire [SLOT_W-1:0] issue_slot = started_reg ? cur_slot_reg : pick_slot;
+  wire [WRAP_W-1:0] issue_beat = started_reg ? cur_beat_reg : pick_beat;
+  wire [LEN_W-1:0] issue_rem = started_reg ? rem_reg : pick_len;
+
+  // Head of a take, which may be the bypassed burst. Its first slot is the
+  // slot written in this clock.
+  wire [TAG_W-1:0] head_tag = started_reg ? cur_tag_reg : pick_valid ? pick_tag : fill_tag;
+  wire [ID_W-1:0] head_id = (started_reg || pick_valid) ? issue_id : fill_id;
+  wire head_error = (started_reg || pick_valid) && issue_error;
+  wire head_fold = started_reg ? cur_fold_reg : pick_valid ? fold_reg[pick_tag] : fold_reg[fill_tag];
+  wire [WRAP_W-1:0] head_wrap = started_reg ? cur_wrap_reg : pick_valid ? pick_wrap : fill_wrap;
+  wire [SLOT_W-1:0] owed_slot = (started_reg || pick_valid) ? issue_slot : rret_slot;
+  wire [WRAP_W-1:0] cur_beat = (started_reg || pick_valid) ? issue_beat : fill_beat;
+  wire [LEN_W-1:0] cur_rem = (started_reg || pick_valid) ? issue_rem : fill_len;
   wire [WRAP_W-1:0] beat_step = cur_beat + 1'b1;
   wire [WRAP_W-1:0] beat_next = (cur_beat & ~head_wrap) | (beat_step & head_wrap);
   wire beat_last = (cur_rem == {LEN_W{1'b0}});
@@ -196,20 +217,28 @@ module scd_axi_port_rd_ret #(
   // ==========================================================================
   // Issue
   // ==========================================================================
-  // A beat is issued into the stage register only when the hold queue can
-  // absorb it and every older beat, whatever R does meanwhile.
+  // A beat is issued into the stage register only when the R register and
+  // the hold queue can absorb it and every older beat, whatever R does
+  // meanwhile.
   reg stage_valid_reg;
+  reg r_valid_reg;
   wire [HOLD_COUNT_W-1:0] hold_count;
   wire hold_valid;
 
-  wire room = (hold_count == {HOLD_COUNT_W{1'b0}}) || ((hold_count == 2'd1) && !stage_valid_reg);
-  wire owed_filled = filled_reg[owed_slot];
-  wire rob_issue = head_valid && room && (head_error || owed_filled);
+  wire [HOLD_COUNT_W:0] r_occupancy = {1'b0, hold_count} +
+      {{HOLD_COUNT_W{1'b0}}, r_valid_reg} + {{HOLD_COUNT_W{1'b0}}, stage_valid_reg};
+  wire room = (r_occupancy <= HOLD_DEPTH[HOLD_COUNT_W:0]);
+  wire owed_filled = filled_reg[issue_slot];
+  wire rob_issue = head_valid && room && (issue_error || owed_filled);
 
-  // The owed line arriving while R is idle goes straight out of the data
-  // path register, in parallel with its ROB write.
-  wire bypass = head_valid && !head_error && !owed_filled && !hold_valid && !stage_valid_reg &&
-                rob_write && (rret_slot == owed_slot);
+  // With no burst picked and nothing staged, the line that completes a
+  // burst at its first slot goes into the R register from the data path
+  // register, in parallel with its ROB write.
+  wire fill_starts = live_reg[fill_tag] && !has_pred_reg[fill_tag] && !error_reg[fill_tag] &&
+                     alloc_done_reg[fill_tag] &&
+                     (fill_unfilled == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && (fill_slot == rret_slot);
+  wire bypass = !started_reg && !pick_valid && !hold_valid && !stage_valid_reg && rob_write &&
+                fill_starts;
 
   wire take = rob_issue || bypass;
   wire two_beat_wrap = (head_wrap[WRAP_W-1:1] == {(WRAP_W - 1) {1'b0}});
@@ -298,14 +327,18 @@ module scd_axi_port_rd_ret #(
   // ==========================================================================
   // Burst state
   // ==========================================================================
+  // At most one held burst is the tail of an ID. The retiring burst still
+  // matches here and is only taken out of has_pred, so pred_reg does not
+  // wait for the issue decision.
   reg     [BURSTS-1:0] id_match;
+  reg     [BURSTS-1:0] retiring;
   integer              index;
 
   always @(*) begin
     for (index = 0; index < BURSTS; index = index + 1) begin
       id_match[index] = live_reg[index] && tail_of_id_reg[index] &&
-                        (id_reg[ID_W*index+:ID_W] == s_burst_id) &&
-                        !(retire && (head_tag == index[TAG_W-1:0]));
+                        (id_reg[ID_W*index+:ID_W] == s_burst_id);
+      retiring[index] = retire && (head_tag == index[TAG_W-1:0]);
     end
   end
 
@@ -387,7 +420,7 @@ module scd_axi_port_rd_ret #(
         error_reg[tail_index] <= s_burst_error;
         fold_reg[tail_index] <= s_burst_fold;
         tail_of_id_reg[tail_index] <= 1'b1;
-        has_pred_reg[tail_index] <= |id_match;
+        has_pred_reg[tail_index] <= |(id_match & ~retiring);
         pred_reg[TAG_W*tail_index+:TAG_W] <= match_tag;
         id_reg[ID_W*tail_index+:ID_W] <= s_burst_id;
         beat_reg[WRAP_W*tail_index+:WRAP_W] <= s_burst_beat;
@@ -422,8 +455,8 @@ module scd_axi_port_rd_ret #(
       .wr_en  (rob_write),
       .wr_addr(rret_slot),
       .wr_data(rret_data),
-      .rd_en  (rob_issue && !head_error),
-      .rd_addr(owed_slot),
+      .rd_en  (rob_issue && !issue_error),
+      .rd_addr(issue_slot),
       .rd_data(rob_rd_data)
   );
 
@@ -436,7 +469,9 @@ module scd_axi_port_rd_ret #(
   reg [1:0] stage_resp_reg;
   reg stage_last_reg;
 
-  wire [1:0] issue_resp = (head_error || poison_reg[owed_slot]) ? `SCD_RESP_SLVERR : `SCD_RESP_OKAY;
+  wire [1:0] issue_resp = (issue_error || poison_reg[issue_slot]) ? `SCD_RESP_SLVERR :
+                                                                     `SCD_RESP_OKAY;
+  wire issue_last = (issue_rem == {LEN_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -449,11 +484,11 @@ module scd_axi_port_rd_ret #(
     end else begin
       stage_valid_reg <= rob_issue;
       if (rob_issue) begin
-        stage_upper_reg <= cur_beat[0];
-        stage_zero_reg  <= head_error;
-        stage_id_reg    <= head_id;
+        stage_upper_reg <= issue_beat[0];
+        stage_zero_reg  <= issue_error;
+        stage_id_reg    <= issue_id;
         stage_resp_reg  <= issue_resp;
-        stage_last_reg  <= beat_last;
+        stage_last_reg  <= issue_last;
       end
     end
   end
@@ -467,17 +502,22 @@ module scd_axi_port_rd_ret #(
   wire [BEAT_W-1:0] bypass_beat = {head_id, bypass_data, bypass_resp, beat_last};
 
   // ==========================================================================
-  // Hold queue and R
+  // Hold queue and R register
   // ==========================================================================
-  // Beats that R does not take at once wait here, oldest first.
+  // R is driven by its own register. A new beat goes there when it is free
+  // and nothing older waits, and to the hold queue otherwise.
   wire [BEAT_W-1:0] hold_beat;
   wire hold_push;
   /* verilator lint_off UNUSEDSIGNAL */  // the room rule keeps it high, checked by SVA
   wire hold_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg [BEAT_W-1:0] r_beat_reg;
 
-  assign hold_push = (stage_valid_reg && (hold_valid || !s_axi_rready)) ||
-                     (bypass && !s_axi_rready);
+  wire new_valid = stage_valid_reg || bypass;
+  wire [BEAT_W-1:0] new_beat = stage_valid_reg ? stage_beat : bypass_beat;
+  wire r_free = !r_valid_reg || s_axi_rready;
+
+  assign hold_push = new_valid && (hold_valid || !r_free);
 
   scd_fifo #(
       .WIDTH(BEAT_W),
@@ -487,16 +527,28 @@ module scd_axi_port_rd_ret #(
       .rst_n  (rst_n),
       .s_valid(hold_push),
       .s_ready(hold_ready),
-      .s_data (stage_valid_reg ? stage_beat : bypass_beat),
+      .s_data (new_beat),
       .m_valid(hold_valid),
-      .m_ready(s_axi_rready),
+      .m_ready(r_free),
       .m_data (hold_beat),
       .count  (hold_count)
   );
 
-  wire [BEAT_W-1:0] out_beat = hold_valid ? hold_beat : stage_valid_reg ? stage_beat : bypass_beat;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_reg <= 1'b0;
+    end else if (r_free) begin
+      r_valid_reg <= hold_valid || new_valid;
+    end
+  end
 
-  assign s_axi_rvalid = hold_valid || stage_valid_reg || bypass;
-  assign {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast} = out_beat;
+  always @(posedge clk) begin
+    if (r_free) begin
+      r_beat_reg <= hold_valid ? hold_beat : new_beat;
+    end
+  end
+
+  assign s_axi_rvalid = r_valid_reg;
+  assign {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast} = r_beat_reg;
 
 endmodule

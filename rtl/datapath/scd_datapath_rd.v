@@ -145,8 +145,10 @@ module scd_datapath_rd #(
   // ==========================================================================
   // Forward staging
   // ==========================================================================
-  // A forward whose buffer data lands in a clock with a released DRAM line
-  // parks in the hold register. DRAM lines are never delayed.
+  // A forward whose buffer data lands in a clock in which a DRAM line may be
+  // released (word_busy) parks in the hold register. DRAM lines are never
+  // delayed. word_busy is known before the word walk decides rel_valid, so it
+  // steers the output register data in place of dram_load.
   reg                        fwd_data_valid_reg;
   reg  [     `SCD_IDX_W-1:0] fwd_entry_reg;
   reg                        hold_valid_reg;
@@ -158,8 +160,8 @@ module scd_datapath_rd #(
 
   wire                       dram_load = rel_valid && (rel_kind != KIND_NONE) &&
                                          (rel_kind != KIND_MAINT);
-  wire                       fwd_load = !dram_load && (hold_valid_reg || fwd_data_valid_reg);
-  wire                       hold_load = dram_load && fwd_data_valid_reg;
+  wire                       fwd_load = !word_busy && (hold_valid_reg || fwd_data_valid_reg);
+  wire                       hold_load = word_busy && fwd_data_valid_reg;
 
   assign fwd_space      = !hold_valid_reg && !(fwd_data_valid_reg && word_busy);
   assign fwd_info_entry = fwd_entry_reg;
@@ -170,7 +172,7 @@ module scd_datapath_rd #(
       hold_valid_reg     <= 1'b0;
     end else begin
       fwd_data_valid_reg <= fwd_go;
-      hold_valid_reg     <= dram_load && (hold_valid_reg || fwd_data_valid_reg);
+      hold_valid_reg     <= word_busy && (hold_valid_reg || fwd_data_valid_reg);
     end
   end
 
@@ -191,11 +193,11 @@ module scd_datapath_rd #(
   // Failed reads
   // ==========================================================================
   // A read given up by the scheduler completes with a poisoned line. It
-  // takes the output register only when no DRAM line or forward needs it.
+  // takes the output register only when no DRAM line or forward can need it.
   wire                  fail_m_valid;
   wire                  fail_s_ready;
   wire [`SCD_TAG_W-1:0] fail_tag;
-  wire                  fail_load = fail_m_valid && !dram_load && !fwd_load;
+  wire                  fail_load = fail_m_valid && !word_busy && !fwd_load;
   /* verilator lint_off UNUSEDSIGNAL */  // for the checker
   wire                  fail_overflow = rd_fail_valid && !fail_s_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -274,7 +276,7 @@ module scd_datapath_rd #(
   end
 
   always @(posedge clk) begin
-    if (dram_load) begin
+    if (word_busy) begin
       out_entry_reg <= rel_entry;
       out_addr_reg  <= rel_addr;
       out_ce_reg    <= fix_ce;
@@ -317,8 +319,10 @@ module scd_datapath_rd #(
     end
   end
 
+  // Raw data is loaded for any line that may be released and is read only
+  // with mrd_valid.
   always @(posedge clk) begin
-    if (rel_valid && (rel_kind == KIND_MAINT)) begin
+    if (word_busy && (rel_kind == KIND_MAINT)) begin
       mrd_src   <= rel_src;
       mrd_data  <= rel_data;
       mrd_dbi_n <= rel_dbi_n;

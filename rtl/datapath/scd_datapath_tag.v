@@ -324,21 +324,43 @@ module scd_datapath_tag #(
   localparam [1:0] SEL_NEXT = 2'd1;
   localparam [1:0] SEL_PAST = 2'd2;
 
-  reg  [           2:0] count_reg;
+  // Window compares per phase
+  // The record times are compared for both candidates in every phase ahead
+  // of the word walk, so the walk itself only steers between results.
+  reg  [    PHASES-1:0] next_due;
+  reg  [    PHASES-1:0] head_open;
+  reg  [    PHASES-1:0] head_past;
+  reg  [    PHASES-1:0] next_open;
+  reg  [    PHASES-1:0] next_past;
   reg  [      CK_W-1:0] word_ck;
+
+  always @(*) begin
+    for (phase = 0; phase < PHASES; phase = phase + 1) begin
+      word_ck          = {now_reg, phase[1:0]};
+      next_due[phase]  = next_exists && at_or_after_ck(word_ck, rec_first_mem[next_index]);
+      head_open[phase] = at_or_after_ck(word_ck, rec_first_mem[head_index]);
+      head_past[phase] = at_or_after_ck(word_ck, rec_last_mem[head_index]);
+      next_open[phase] = at_or_after_ck(word_ck, rec_first_mem[next_index]);
+      next_past[phase] = at_or_after_ck(word_ck, rec_last_mem[next_index]);
+    end
+  end
+
+  reg  [           2:0] count_reg;
   reg  [           1:0] sel;
   reg  [           2:0] count;
   reg  [           1:0] ends;
   reg                   sel_exists;
-  reg  [      CK_W-1:0] sel_first;
-  reg  [      CK_W-1:0] sel_last;
+  reg                   sel_open;
+  reg                   sel_past;
   reg                   sel_discard;
   reg                   sel_rank;
   reg  [`SCD_TAG_W-1:0] sel_tag;
   reg  [`SCD_SRC_W-1:0] sel_src;
   reg                   complete;
   reg                   complete_discard;
+  /* verilator lint_off UNUSEDSIGNAL */  // for the checker
   reg  [           1:0] complete_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [`SCD_RDF_W-1:0] fault_kind;
   reg                   fault_rank;
   reg  [`SCD_TAG_W-1:0] fault_tag;
@@ -365,10 +387,9 @@ module scd_datapath_tag #(
     fault_rank       = 1'b0;
     fault_tag        = {`SCD_TAG_W{1'b0}};
     fault_src        = `SCD_SRC_SCHED;
-    word_ck          = {CK_W{1'b0}};
     sel_exists       = 1'b0;
-    sel_first        = {CK_W{1'b0}};
-    sel_last         = {CK_W{1'b0}};
+    sel_open         = 1'b0;
+    sel_past         = 1'b0;
     sel_discard      = 1'b0;
     sel_rank         = 1'b0;
     sel_tag          = {`SCD_TAG_W{1'b0}};
@@ -385,11 +406,8 @@ module scd_datapath_tag #(
     end
 
     for (phase = 0; phase < PHASES; phase = phase + 1) begin
-      word_ck = {now_reg, phase[1:0]};
-
       // Head expires when the next record's first word is due
-      if ((sel == SEL_HEAD) && next_exists &&
-          at_or_after_ck(word_ck, rec_first_mem[next_index])) begin
+      if ((sel == SEL_HEAD) && next_due[phase]) begin
         if (!head_discard && !fault_now) begin
           fault_now  = 1'b1;
           fault_kind = (count != 3'd0) ? `SCD_RDF_GAP : `SCD_RDF_MISSING;
@@ -405,8 +423,8 @@ module scd_datapath_tag #(
       case (sel)
         SEL_HEAD: begin
           sel_exists  = head_exists;
-          sel_first   = rec_first_mem[head_index];
-          sel_last    = rec_last_mem[head_index];
+          sel_open    = head_open[phase];
+          sel_past    = head_past[phase];
           sel_discard = head_discard;
           sel_rank    = rec_rank_reg[head_index];
           sel_tag     = rec_tag_mem[head_index];
@@ -414,8 +432,8 @@ module scd_datapath_tag #(
         end
         SEL_NEXT: begin
           sel_exists  = next_exists;
-          sel_first   = rec_first_mem[next_index];
-          sel_last    = rec_last_mem[next_index];
+          sel_open    = next_open[phase];
+          sel_past    = next_past[phase];
           sel_discard = next_discard;
           sel_rank    = rec_rank_reg[next_index];
           sel_tag     = rec_tag_mem[next_index];
@@ -454,7 +472,7 @@ module scd_datapath_tag #(
           end_fault = 1'b1;
           end_kind  = `SCD_RDF_GAP;
         end
-      end else if (!at_or_after_ck(word_ck, sel_first)) begin
+      end else if (!sel_open) begin
         if (s_rword_valid[phase] && !sel_discard && !fault_now) begin
           fault_now  = 1'b1;
           fault_kind = `SCD_RDF_LATE;
@@ -464,7 +482,7 @@ module scd_datapath_tag #(
         end
       end else if (s_rword_valid[phase]) begin
         count = 3'd1;
-      end else if (at_or_after_ck(word_ck, sel_last)) begin
+      end else if (sel_past) begin
         end_fault = 1'b1;
         end_kind  = `SCD_RDF_MISSING;
       end
@@ -488,10 +506,13 @@ module scd_datapath_tag #(
   // Line assembly
   // ==========================================================================
   // The four words of a burst span this clock and the one before, so the
-  // line is a window of eight words ending at the completing phase.
+  // line is a window of eight words ending at the completing phase. Only the
+  // head completes, and its remaining words are contiguous from phase 0, so
+  // the window follows from count_reg alone and is steered ahead of the walk.
   reg  [     3*WORD_W-1:0] prev_words_reg;
   reg  [PHASES*WORD_W-1:0] cur_words;
   reg  [        LINE_W-1:0] line;
+  wire [              1:0] line_phase = 2'd3 - count_reg[1:0];
 
   always @(*) begin
     for (phase = 0; phase < PHASES; phase = phase + 1) begin
@@ -499,7 +520,7 @@ module scd_datapath_tag #(
         s_rword_dbi_n[phase*MASK_W+:MASK_W], s_rword_data[phase*DATA_W+:DATA_W]
       };
     end
-    case (complete_phase)
+    case (line_phase)
       2'd0:    line = {cur_words[0+:WORD_W], prev_words_reg};
       2'd1:    line = {cur_words[0+:2*WORD_W], prev_words_reg[WORD_W+:2*WORD_W]};
       2'd2:    line = {cur_words[0+:3*WORD_W], prev_words_reg[2*WORD_W+:WORD_W]};
@@ -537,33 +558,60 @@ module scd_datapath_tag #(
   wire rel_drop = rel_exists && rel_discard;
   wire rel_pop = queue_release || rel_drop || bypass_release;
 
-  wire queue_s_ready;
+  // ==========================================================================
+  // Line queue
+  // ==========================================================================
+  // The free entry at the write pointer is written in every clock and a push
+  // only moves the pointer, so the late push decision drives no data enable.
+  localparam QUEUE_PTR_W = $clog2(LINE_DEPTH);
+  localparam QUEUE_COUNT_W = $clog2(LINE_DEPTH + 1);
+
+  reg  [       LINE_W-1:0] queue_mem       [0:LINE_DEPTH-1];
+  reg  [  QUEUE_PTR_W-1:0] queue_wr_ptr_reg;
+  reg  [  QUEUE_PTR_W-1:0] queue_rd_ptr_reg;
+  reg  [QUEUE_COUNT_W-1:0] queue_count_reg;
+
+  wire queue_s_ready = (queue_count_reg != LINE_DEPTH[QUEUE_COUNT_W-1:0]);
   /* verilator lint_off UNUSEDSIGNAL */  // for the checker
-  wire queue_m_valid;
+  wire queue_m_valid = (queue_count_reg != {QUEUE_COUNT_W{1'b0}});
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [LINE_W-1:0] queue_m_data;
+  wire [LINE_W-1:0] queue_m_data = queue_mem[queue_rd_ptr_reg];
   wire queue_pop = queue_release || (rel_drop && rec_line_reg[rel_index]);
   wire queue_overflow = queue_push && !queue_s_ready;
+  wire queue_write = queue_push && queue_s_ready;
 
-  scd_fifo #(
-      .WIDTH(LINE_W),
-      .DEPTH(LINE_DEPTH)
-  ) u_line_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(queue_push),
-      .s_ready(queue_s_ready),
-      .s_data ({line_dbi_n, line_data}),
-      .m_valid(queue_m_valid),
-      .m_ready(queue_pop),
-      .m_data (queue_m_data),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_wr_ptr_reg <= {QUEUE_PTR_W{1'b0}};
+      queue_rd_ptr_reg <= {QUEUE_PTR_W{1'b0}};
+      queue_count_reg  <= {QUEUE_COUNT_W{1'b0}};
+    end else begin
+      if (queue_write) begin
+        queue_wr_ptr_reg <= queue_wr_ptr_reg + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_rd_ptr_reg <= queue_rd_ptr_reg + 1'b1;
+      end
+      if (queue_write && !queue_pop) begin
+        queue_count_reg <= queue_count_reg + 1'b1;
+      end else if (queue_pop && !queue_write) begin
+        queue_count_reg <= queue_count_reg - 1'b1;
+      end
+    end
+  end
 
-  assign rel_data  = bypass_release ? line_data : queue_m_data[0+:WORDS*DATA_W];
-  assign rel_dbi_n = bypass_release ? line_dbi_n : queue_m_data[WORDS*DATA_W+:WORDS*MASK_W];
+  always @(posedge clk) begin
+    if (queue_s_ready) begin
+      queue_mem[queue_wr_ptr_reg] <= {line_dbi_n, line_data};
+    end
+  end
+
+  // Released line data
+  // An older record waiting means the queue head is next, otherwise the line
+  // completing now. Both are known before the walk, so the data is steered by
+  // registers and only rel_valid depends on the words.
+  assign rel_data  = rel_exists ? queue_m_data[0+:WORDS*DATA_W] : line_data;
+  assign rel_dbi_n = rel_exists ? queue_m_data[WORDS*DATA_W+:WORDS*MASK_W] : line_dbi_n;
   assign word_busy = (s_rword_valid != {PHASES{1'b0}}) || rel_exists;
 
   // ==========================================================================

@@ -671,7 +671,7 @@ module tb_axi_port;
     step(2);
 
     // ------------------------------------------------------------------------
-    // Idle read latency and the R bypass
+    // Idle read latency and the R bypass into the R register
     // ------------------------------------------------------------------------
     ax = base_ax(3);
     ax.addr[11:0] = 12'h040;
@@ -680,13 +680,16 @@ module tb_axi_port;
     while (ar_count == n0) step(1);
     if (!(m_line_valid && !m_line_write)) fail("read line not registered one clock after AR");
     while (!(rret_valid && rret_port == PORT_ID)) step(1);
-    if (!rvalid) fail("R not valid in the clock of its read return");
+    if (rvalid) fail("R valid in the clock of its read return, before the R register");
+    step(1);
+    if (!rvalid) fail("R not valid in the clock after its read return");
     wait_idle("latency");
 
     ax = base_ax(4);
     ax.len = 8'd1;
     gen_read(ax);
     while (!(rret_valid && rret_port == PORT_ID)) step(1);
+    step(1);
     if (!rvalid || rdata !== line_data(ax.addr[39:6], salt) [255:0])
       fail("bypassed first beat wrong");
     wait_idle("bypass");
