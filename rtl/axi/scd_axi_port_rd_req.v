@@ -46,7 +46,7 @@ module scd_axi_port_rd_req #(
   localparam LEN_W = `SCD_AXI_LEN_W;
   localparam QOS_W = `SCD_AXI_QOS_W;
   localparam PAGE_W = ADDR_W - PAGE_LSB;
-  localparam SPLIT_W = PAGE_W + BEAT_W + BEAT_W + LEN_W + QOS_W + TAG_W;
+  localparam SPLIT_W = PAGE_W + BEAT_W + BEAT_W + LEN_W + QOS_W + TAG_W + 1;
 
   // ==========================================================================
   // AR intake
@@ -73,6 +73,11 @@ module scd_axi_port_rd_req #(
   wire ar_handshake = s_axi_arvalid && s_axi_arready;
   wire ar_lines = ar_handshake && !ar_error;
 
+  // A long wrap that starts on an upper half ends on the lower half of the
+  // same line, so its first visit also counts the last beat and the line is
+  // read once. The return side folds the same beats.
+  wire ar_fold = !ar_error && s_axi_araddr[BEAT_LSB] && !ar_wrap[BEAT_W-1] && ar_wrap[1];
+
   // Every burst, legal or not, takes its place in the return order.
   assign m_burst_valid = ar_handshake;
   assign m_burst_id    = s_axi_arid;
@@ -80,7 +85,7 @@ module scd_axi_port_rd_req #(
   assign m_burst_beat  = s_axi_araddr[BEAT_LSB+WRAP_W-1:BEAT_LSB];
   assign m_burst_wrap  = ar_wrap[WRAP_W-1:0];
   assign m_burst_len   = s_axi_arlen;
-  assign m_burst_fold  = !ar_error && s_axi_araddr[BEAT_LSB] && !ar_wrap[BEAT_W-1] && ar_wrap[1];
+  assign m_burst_fold  = ar_fold;
 
   // ==========================================================================
   // Split queue
@@ -96,6 +101,7 @@ module scd_axi_port_rd_req #(
   wire [  LEN_W-1:0] split_len;
   wire [  QOS_W-1:0] split_qos;
   wire [  TAG_W-1:0] split_tag;
+  wire               split_fold;
 
   scd_fifo #(
       .WIDTH(SPLIT_W),
@@ -111,7 +117,8 @@ module scd_axi_port_rd_req #(
         ar_wrap,
         s_axi_arlen,
         s_axi_arqos,
-        m_burst_tag
+        m_burst_tag,
+        ar_fold
       }),
       .m_valid(split_valid),
       .m_ready(split_pop),
@@ -121,7 +128,8 @@ module scd_axi_port_rd_req #(
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign {split_page, split_beat, split_wrap, split_len, split_qos, split_tag} = split_data;
+  assign {split_page, split_beat, split_wrap, split_len, split_qos, split_tag, split_fold} =
+      split_data;
 
   // ==========================================================================
   // Splitter source
@@ -135,7 +143,7 @@ module scd_axi_port_rd_req #(
   reg  [ LEN_W-1:0] cur_rem_reg;
   reg  [ QOS_W-1:0] cur_qos_reg;
   reg  [ TAG_W-1:0] cur_tag_reg;
-  reg               cur_first_reg;
+  reg               cur_fold_reg;
 
   wire              queue_busy = cur_active_reg || split_valid;
   wire              take_queue = !cur_active_reg && split_valid;
@@ -151,12 +159,10 @@ module scd_axi_port_rd_req #(
   reg [ LEN_W-1:0] src_rem;
   reg [ QOS_W-1:0] src_qos;
   reg [ TAG_W-1:0] src_tag;
-  reg              src_first;
+  reg              src_fold;
 
   always @(*) begin
-    src_first = 1'b1;
     if (cur_active_reg) begin
-      src_first = cur_first_reg;
       src_valid = 1'b1;
       src_page  = cur_page_reg;
       src_beat  = cur_beat_reg;
@@ -164,6 +170,7 @@ module scd_axi_port_rd_req #(
       src_rem   = cur_rem_reg;
       src_qos   = cur_qos_reg;
       src_tag   = cur_tag_reg;
+      src_fold  = cur_fold_reg;
     end else if (split_valid) begin
       src_valid = 1'b1;
       src_page  = split_page;
@@ -172,6 +179,7 @@ module scd_axi_port_rd_req #(
       src_rem   = split_len;
       src_qos   = split_qos;
       src_tag   = split_tag;
+      src_fold  = split_fold;
     end else begin
       src_valid = take_ar;
       src_page  = s_axi_araddr[ADDR_W-1:PAGE_LSB];
@@ -180,6 +188,7 @@ module scd_axi_port_rd_req #(
       src_rem   = s_axi_arlen;
       src_qos   = s_axi_arqos;
       src_tag   = m_burst_tag;
+      src_fold  = ar_fold;
     end
   end
 
@@ -188,17 +197,13 @@ module scd_axi_port_rd_req #(
   // ==========================================================================
   // A visit covers one beat, or two when the next beat of the burst falls in
   // the same line. An upper half is followed by its lower half only in a
-  // two-beat wrap. A longer wrap that starts on an upper half ends on the
-  // lower half of the same line, so its first visit also counts the last beat
-  // and the line is read once.
+  // two-beat wrap. A folded burst counts its last beat on the first visit.
   wire              two_beat_wrap = (src_wrap[BEAT_W-1:1] == {(BEAT_W - 1) {1'b0}});
-  wire              long_wrap = !src_wrap[BEAT_W-1] && src_wrap[1];
-  wire              fold = src_first && src_beat[0] && long_wrap;
   wire              pair = (src_rem != {LEN_W{1'b0}}) && (!src_beat[0] || two_beat_wrap);
   wire              visit_last = (src_rem == {LEN_W{1'b0}}) || (pair && (src_rem == 8'd1));
   wire [BEAT_W-1:0] beat_step = src_beat + (pair ? 7'd2 : 7'd1);
   wire [BEAT_W-1:0] beat_next = (src_beat & ~src_wrap) | (beat_step & src_wrap);
-  wire [ LEN_W-1:0] rem_next = src_rem - ((pair || fold) ? 8'd2 : 8'd1);
+  wire [ LEN_W-1:0] rem_next = src_rem - ((pair || src_fold) ? 8'd2 : 8'd1);
 
   assign rd_valid = src_valid && rob_space;
   assign rd_addr  = {src_page, src_beat[BEAT_W-1:1]};
@@ -218,7 +223,7 @@ module scd_axi_port_rd_req #(
       cur_rem_reg    <= {LEN_W{1'b0}};
       cur_qos_reg    <= {QOS_W{1'b0}};
       cur_tag_reg    <= {TAG_W{1'b0}};
-      cur_first_reg  <= 1'b0;
+      cur_fold_reg   <= 1'b0;
     end else if (rd_grant) begin
       cur_active_reg <= !visit_last;
       cur_page_reg   <= src_page;
@@ -227,7 +232,7 @@ module scd_axi_port_rd_req #(
       cur_rem_reg    <= rem_next;
       cur_qos_reg    <= src_qos;
       cur_tag_reg    <= src_tag;
-      cur_first_reg  <= 1'b0;
+      cur_fold_reg   <= 1'b0;
     end else if (src_valid) begin
       cur_active_reg <= 1'b1;
       cur_page_reg   <= src_page;
@@ -236,7 +241,7 @@ module scd_axi_port_rd_req #(
       cur_rem_reg    <= src_rem;
       cur_qos_reg    <= src_qos;
       cur_tag_reg    <= src_tag;
-      cur_first_reg  <= src_first;
+      cur_fold_reg   <= src_fold;
     end
   end
 

@@ -154,8 +154,8 @@ module scd_axi_port_wr #(
   // A longer wrap that starts on an upper half ends on the lower half of the
   // same line. The first beat is kept aside and joins the last beat, so the
   // line is written once and no other master sees half of it.
-  wire              long_wrap = !head_wrap[BEAT_W-1] && head_wrap[1];
-  wire              fold_first = !started_reg && upper && long_wrap && !head_error;
+  wire              upper_long_wrap = upper && !head_wrap[BEAT_W-1] && head_wrap[1];
+  wire              fold_first = !started_reg && upper_long_wrap && !head_error;
 
   // Lanes below an unaligned INCR start address are never written.
   wire [STRB_W-1:0] first_lanes = {STRB_W{1'b1}} << head_offset;

@@ -56,7 +56,6 @@ module scd_err #(
 
     // scheduler rollback
     output wire                                 rb_valid,
-    output wire                                 rb_rd_en,
     output wire                                 rb_rd_all,
     output wire [`SCD_TIME_W-1:0]               rb_rd_since,
     output wire                                 rb_rd_count,
@@ -86,6 +85,10 @@ module scd_err #(
     output wire [RANKS-1:0]                     redo_zqcs,
     output wire                                 init_redo_valid,
     output wire [2:0]                           init_redo_index,
+    output wire                                 sw_redo_valid,
+    output wire                                 sw_redo_rank,
+    output wire [2:0]                           sw_redo_index,
+    output wire [`SCD_MR_OPCODE_W-1:0]          sw_redo_opcode,
     output wire [RANKS-1:0]                     train_restart,
     output wire [RANKS-1:0]                     drift_restart,
 
@@ -111,6 +114,12 @@ module scd_err #(
   // Sizes
   // ==========================================================================
   localparam WIDTH_W = 10;
+
+  // The history holds every command of the longest parity window, with a
+  // command in each phase of every clock, and those of the alert clock,
+  // which are written before the log reads the oldest of the window.
+  localparam PAR_WIN_MAX = 15;
+  localparam HIST_DEPTH = `SCD_PHASES * (PAR_WIN_MAX + 1);
   localparam TIME_W = `SCD_TIME_W;
 
   wire par_on = (CAPAR_EN != 0) && cfg_feat[`SCD_FEAT_CAPAR];
@@ -264,7 +273,8 @@ module scd_err #(
   wire [            RANKS-1:0] rank_sleep;
 
   scd_err_hist #(
-      .RANKS(RANKS)
+      .RANKS(RANKS),
+      .DEPTH(HIST_DEPTH)
   ) u_hist (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -391,6 +401,7 @@ module scd_err #(
       .redo_zqcs       (redo_zqcs),
       .init_redo_valid (init_redo_valid),
       .init_redo_index (init_redo_index),
+      .sw_redo_valid   (sw_redo_valid),
       .train_restart   (seq_train_restart),
       .drift_restart   (seq_drift_restart),
       .int_par_replay  (int_par_replay),
@@ -401,6 +412,9 @@ module scd_err #(
   );
 
   assign m_mnt_tag      = {`SCD_TAG_W{1'b0}};
+  assign sw_redo_rank   = sw_rank;
+  assign sw_redo_index  = sw_index;
+  assign sw_redo_opcode = sw_opcode;
   assign rd_discard_all = 1'b0;
 
   // ==========================================================================
@@ -448,7 +462,6 @@ module scd_err #(
   wire rd_rb_take = rd_rb_req && !seq_rb_req;
 
   assign rb_valid      = seq_rb_req || rd_rb_take;
-  assign rb_rd_en      = 1'b1;
   assign rb_rd_all     = !seq_rb_req;
   assign rb_rd_since   = seq_rd_since;
   assign rb_rd_count   = !seq_rb_req;

@@ -5,7 +5,7 @@
 
 module scd_err_hist #(
     parameter RANKS = 2,
-    parameter DEPTH = 32
+    parameter DEPTH = 64
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,

@@ -84,6 +84,7 @@ module scd_err_seq #(
     output wire [             RANKS-1:0] redo_zqcs,
     output wire                          init_redo_valid,
     output wire [                   2:0] init_redo_index,
+    output wire                          sw_redo_valid,
     output wire [             RANKS-1:0] train_restart,
     output wire [             RANKS-1:0] drift_restart,
 
@@ -220,6 +221,14 @@ module scd_err_seq #(
   wire [15:0] t_xsdll = cfg_tim[`SCD_TIM_XSDLL];
   wire [15:0] t_exit = (t_xsdll > t_xs) ? t_xsdll : t_xs;
   wire [WIDTH_W-1:0] limit_crc = cfg_crc_pw;
+
+  // A software MRS that sets a mode bit is sent again by the initialization
+  // unit after the rollback, not from here. The bank unit makes the source
+  // of the MRS that leaves normal mode the owner of that mode, and only the
+  // owner can send the MRS that ends it.
+  wire sw_enters_mode = ((sw_index == 3'd3) && (sw_opcode[2] || sw_opcode[4])) ||
+      (((sw_index == 3'd1) || (sw_index == 3'd6)) && sw_opcode[7]);
+  wire sw_resend = sw_win && !sw_pda && involved_reg[sw_rank];
 
   wire [RANKS-1:0] owner_train;
   wire [RANKS-1:0] owner_drift;
@@ -406,7 +415,7 @@ module scd_err_seq #(
 
       ST_CLOSE_NEXT: begin
         if (!any_todo) begin
-          state_next   = (sw_win && !sw_pda && involved_reg[sw_rank]) ? ST_SW_TRP : ST_ROLLBACK;
+          state_next   = (sw_resend && !sw_enters_mode) ? ST_SW_TRP : ST_ROLLBACK;
           rank_next    = sw_rank;
           wait_ck_next = t_rp + PHASE_SLACK;
         end else begin
@@ -572,18 +581,25 @@ module scd_err_seq #(
   wire [7:0] wr_win = (crc_on && (cfg_crc_win > cfg_par_win)) ? cfg_crc_win : cfg_par_win;
   wire       par_done = rollback && parity_reg;
 
+  // Window start. The discard is raised while idle, in the clock that loads
+  // the anchor, so it counts from now. The rollback comes later and counts
+  // from the anchor. Both are the same start, T0 less the window.
+  wire [TIME_W-1:0] window_anchor = idle ? now : anchor_reg;
+  wire [TIME_W-1:0] par_since = window_anchor - {{(TIME_W - 8) {1'b0}}, cfg_par_win};
+
   assign freeze           = !idle || start_new;
   assign busy             = !idle;
   assign snap             = pulse_start && replay_on;
   assign collect          = !idle;
   assign clear            = rollback;
   assign rb_req           = rollback;
-  assign rb_rd_since      = anchor_reg - {{(TIME_W - 8) {1'b0}}, cfg_par_win};
+  assign rb_rd_since      = par_since;
   assign rb_wr_since      = anchor_reg - {{(TIME_W - 8) {1'b0}}, wr_win};
   assign redo_ref         = par_done ? (ref_win & rank_enable) : {RANKS{1'b0}};
   assign redo_zqcs        = par_done ? (zqcs_win & rank_enable) : {RANKS{1'b0}};
   assign init_redo_valid  = par_done && init_win && init_busy;
   assign init_redo_index  = init_index;
+  assign sw_redo_valid    = par_done && sw_resend && sw_enters_mode;
   assign train_restart    = par_done ? (rank_enable & (train_win | restored_train_reg))
                                      : {RANKS{1'b0}};
   assign drift_restart    = par_done ? (rank_enable & (drift_win | restored_drift_reg))
@@ -597,6 +613,6 @@ module scd_err_seq #(
   // issue, which is no later than this clock for the oldest read of the
   // window.
   assign discard_valid = start_new;
-  assign discard_since = now - {{(TIME_W - 8) {1'b0}}, cfg_par_win};
+  assign discard_since = par_since;
 
 endmodule

@@ -121,17 +121,21 @@ module scd_scrub #(
       // ======================================================================
       // The line address is registered, so a request waits at least two
       // clocks after the previous grant for the address of the next line.
+      // The timer counts on past the interval while traffic is closed, so a
+      // larger interval written meanwhile still counts from the grant.
       localparam [INTERVAL_W-1:0] MIN_INTERVAL = 2;
 
       reg  [INTERVAL_W-1:0] timer_reg;
       reg                   pending_reg;
       wire                  grant;
       wire                  timer_done;
+      wire                  timer_full;
       wire                  scrub_on;
 
       assign scrub_on   = enable_reg && cfg_feat[`SCD_FEAT_ECC];
       assign grant      = pending_reg && m_scrub_ready;
       assign timer_done = (timer_reg >= interval_reg) && (timer_reg >= MIN_INTERVAL);
+      assign timer_full = &timer_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -152,7 +156,7 @@ module scd_scrub #(
 
           if (grant || !scrub_on) begin
             timer_reg <= {INTERVAL_W{1'b0}};
-          end else if (!pending_reg && !timer_done) begin
+          end else if (!pending_reg && !timer_full) begin
             timer_reg <= timer_reg + 1'b1;
           end
 

@@ -39,6 +39,10 @@ module scd_init #(
     // error recovery
     input  wire                        init_redo_valid,
     input  wire [                 2:0] init_redo_index,
+    input  wire                        sw_redo_valid,
+    input  wire                        sw_redo_rank,
+    input  wire [                 2:0] sw_redo_index,
+    input  wire [`SCD_MR_OPCODE_W-1:0] sw_redo_opcode,
     // ranks in MPR mode, from the bank unit
     input  wire [           RANKS-1:0] rank_mpr
 );
@@ -152,6 +156,15 @@ module scd_init #(
   reg                 sw_pda_reg;
   reg                 mrs_req_reg;
 
+  // Software MRS sent again for error recovery
+  reg                 redo_pending_reg;
+  reg                 redo_pending_next;
+  reg                 redo_active_reg;
+  reg                 redo_active_next;
+  reg                 redo_rank_reg;
+  reg  [         2:0] redo_index_reg;
+  reg  [OPCODE_W-1:0] redo_opcode_reg;
+
   wire                placed = m_mnt_valid && m_mnt_ready;
   wire                last_rank = !two_ranks || rank_reg;
   wire                wait_over = (wait_ck_reg <= CK_PER_CLOCK);
@@ -174,6 +187,8 @@ module scd_init #(
     dram_reset_n_next = dram_reset_n;
     done_next         = init_done;
     sw_pending_next   = sw_pending_reg || sw_capture;
+    redo_pending_next = redo_pending_reg || sw_redo_valid;
+    redo_active_next  = redo_active_reg;
 
     case (state_reg)
       ST_IDLE: begin
@@ -261,11 +276,17 @@ module scd_init #(
         end
       end
 
+      // The redo is older than any request still pending, so it goes first.
       ST_READY: begin
         settle_next = 2'd0;
-        if (sw_pending_reg) begin
-          state_next = ST_SW_SETTLE;
-          rank_next  = sw_rank_reg;
+        if (redo_pending_reg) begin
+          state_next       = ST_SW_SETTLE;
+          rank_next        = redo_rank_reg;
+          redo_active_next = 1'b1;
+        end else if (sw_pending_reg) begin
+          state_next       = ST_SW_SETTLE;
+          rank_next        = sw_rank_reg;
+          redo_active_next = 1'b0;
         end
       end
 
@@ -283,8 +304,12 @@ module scd_init #(
         end
       end
 
+      // A redo that arrives once the MRS is placed is kept for another pass.
       ST_SW_MRS: begin
         if (placed) begin
+          if (redo_active_reg) begin
+            redo_pending_next = sw_redo_valid;
+          end
           state_next   = ST_SW_MOD;
           wait_ck_next = {10'd0, cfg_tim[`SCD_TIM_MOD]} + PHASE_SLACK;
         end
@@ -292,8 +317,12 @@ module scd_init #(
 
       ST_SW_MOD: begin
         if (wait_over) begin
-          state_next      = ST_READY;
-          sw_pending_next = 1'b0;
+          state_next = ST_READY;
+          if (redo_active_reg) begin
+            redo_active_next = 1'b0;
+          end else begin
+            sw_pending_next = 1'b0;
+          end
         end
       end
 
@@ -333,6 +362,11 @@ module scd_init #(
       sw_opcode_reg    <= {OPCODE_W{1'b0}};
       sw_pda_reg       <= 1'b0;
       mrs_req_reg      <= 1'b0;
+      redo_pending_reg <= 1'b0;
+      redo_active_reg  <= 1'b0;
+      redo_rank_reg    <= 1'b0;
+      redo_index_reg   <= 3'd0;
+      redo_opcode_reg  <= {OPCODE_W{1'b0}};
     end else begin
       state_reg        <= state_next;
       rank_reg         <= rank_next;
@@ -347,6 +381,13 @@ module scd_init #(
       m_dfi_init_start <= (state_next == ST_DFI);
       sw_pending_reg   <= sw_pending_next;
       mrs_req_reg      <= mrs_req;
+      redo_pending_reg <= redo_pending_next;
+      redo_active_reg  <= redo_active_next;
+      if (sw_redo_valid) begin
+        redo_rank_reg   <= sw_redo_rank && two_ranks;
+        redo_index_reg  <= sw_redo_index;
+        redo_opcode_reg <= sw_redo_opcode;
+      end
       if (sw_capture) begin
         sw_rank_reg   <= mrs_rank && two_ranks;
         sw_index_reg  <= mrs_index;
@@ -365,13 +406,15 @@ module scd_init #(
     end
   end
 
-  assign mrs_busy = sw_pending_reg;
+  assign mrs_busy = sw_pending_reg || redo_pending_reg || redo_active_reg;
 
   // ==========================================================================
   // Request
   // ==========================================================================
   wire [         2:0] mr_index = mr_of_step(step_reg);
   wire [OPCODE_W-1:0] mr_opcode = opcode_of(cfg_mr, rank_reg, mr_index);
+  wire [         2:0] sw_mr = redo_active_reg ? redo_index_reg : sw_index_reg;
+  wire [OPCODE_W-1:0] sw_mr_opcode = redo_active_reg ? redo_opcode_reg : sw_opcode_reg;
 
   always @(*) begin
     m_mnt_valid = 1'b1;
@@ -404,10 +447,10 @@ module scd_init #(
 
       ST_SW_MRS: begin
         m_mnt_cmd               = `SCD_CMD_MRS;
-        m_mnt_bg                = {1'b0, sw_index_reg[2]};
-        m_mnt_ba                = sw_index_reg[1:0];
-        m_mnt_addr              = sw_opcode_reg;
-        m_mnt_tag[`SCD_TAG_PDA] = sw_pda_reg;
+        m_mnt_bg                = {1'b0, sw_mr[2]};
+        m_mnt_ba                = sw_mr[1:0];
+        m_mnt_addr              = sw_mr_opcode;
+        m_mnt_tag[`SCD_TAG_PDA] = sw_pda_reg && !redo_active_reg;
       end
 
       default: m_mnt_valid = 1'b0;

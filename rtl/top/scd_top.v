@@ -427,7 +427,6 @@ module scd_top #(
   wire                                    err_rd_hold;
   wire [`SCD_CFG_ERR_W-1:0]               cfg_err;
   wire                                    rb_valid;
-  wire                                    rb_rd_en;
   wire                                    rb_rd_all;
   wire [`SCD_TIME_W-1:0]                  rb_rd_since;
   wire                                    rb_rd_count;
@@ -451,6 +450,10 @@ module scd_top #(
   wire [RANKS-1:0]                        redo_zqcs;
   wire                                    init_redo_valid;
   wire [2:0]                              init_redo_index;
+  wire                                    sw_redo_valid;
+  wire                                    sw_redo_rank;
+  wire [2:0]                              sw_redo_index;
+  wire [`SCD_MR_OPCODE_W-1:0]             sw_redo_opcode;
   wire [RANKS-1:0]                        train_restart;
   wire [RANKS-1:0]                        drift_restart;
   wire                                    err_busy;
@@ -968,7 +971,7 @@ module scd_top #(
       .err_rd_hold   (err_rd_hold),
       .cfg_err       (cfg_err),
       .rb_valid      (rb_valid),
-      .rb_rd_en      (rb_rd_en),
+      .rb_rd_en      (1'b1),
       .rb_rd_all     (rb_rd_all),
       .rb_rd_since   (rb_rd_since),
       .rb_rd_count   (rb_rd_count),
@@ -1126,6 +1129,10 @@ module scd_top #(
       .init_busy          (init_busy),
       .init_redo_valid    (init_redo_valid),
       .init_redo_index    (init_redo_index),
+      .sw_redo_valid      (sw_redo_valid),
+      .sw_redo_rank       (sw_redo_rank),
+      .sw_redo_index      (sw_redo_index),
+      .sw_redo_opcode     (sw_redo_opcode),
       .rank_mpr           (rank_mpr)
   );
 
@@ -1310,7 +1317,6 @@ module scd_top #(
       .err_rd_hold     (err_rd_hold),
       .cfg_err         (cfg_err),
       .rb_valid        (rb_valid),
-      .rb_rd_en        (rb_rd_en),
       .rb_rd_all       (rb_rd_all),
       .rb_rd_since     (rb_rd_since),
       .rb_rd_count     (rb_rd_count),
@@ -1334,6 +1340,10 @@ module scd_top #(
       .redo_zqcs       (redo_zqcs),
       .init_redo_valid (init_redo_valid),
       .init_redo_index (init_redo_index),
+      .sw_redo_valid   (sw_redo_valid),
+      .sw_redo_rank    (sw_redo_rank),
+      .sw_redo_index   (sw_redo_index),
+      .sw_redo_opcode  (sw_redo_opcode),
       .train_restart   (train_restart),
       .drift_restart   (drift_restart),
       .err_reg_wr      (err_reg_wr),
@@ -1406,6 +1416,9 @@ module scd_top #(
       .train_start   (train_start),
       .maint_abort   (maint_abort),
       .train_restart (train_restart),
+      .ref_hold      (ref_rank_hold),
+      .queues_empty  (queues_empty),
+      .drift_tap_valid(drift_tap_valid),
       .slot_valid    (slot_valid),
       .slot_cmd      (slot_cmd),
       .slot_rank     (slot_rank),

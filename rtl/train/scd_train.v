@@ -18,6 +18,9 @@ module scd_train #(
     input  wire                                 train_start,
     input  wire [RANKS-1:0]                     maint_abort,
     input  wire [RANKS-1:0]                     train_restart,
+    input  wire [RANKS-1:0]                     ref_hold,
+    input  wire                                 queues_empty,
+    input  wire                                 drift_tap_valid,
 
     // slot bus
     input  wire [`SCD_PHASES-1:0]               slot_valid,
@@ -90,8 +93,10 @@ module scd_train #(
   wire [             1:0] apply_taken;
   wire [            31:0] cfg0;
   wire [            31:0] cfg1;
+  /* verilator lint_off UNUSEDSIGNAL */  // register words read by field
   wire [            31:0] cfg2;
   wire [            31:0] wait0;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [            31:0] wait1;
   wire [             7:0] pattern;
   wire [            31:0] wpat;
@@ -168,77 +173,197 @@ module scd_train #(
   wire [7:0] last_point;
   wire [7:0] step_min;
 
+  // Between the sequencer and its command and result parts
+  wire [                 4:0] seq_state;
+  wire                        seq_phase;
+  wire                        seq_pause;
+  wire                        slot_rd;
+  wire                        last_sample;
+  wire                        write_half;
+  wire                        cap_end;
+  wire                        collect_end;
+  wire                        cmd_go;
+  wire                        cmd_go_wait;
+  wire [                 4:0] cmd_target;
+  wire [                 8:0] cmd_wait;
+  wire                        cmd_req;
+  wire [      `SCD_CMD_W-1:0] cmd_cmd;
+  wire [       `SCD_BG_W-1:0] cmd_bg;
+  wire [       `SCD_BA_W-1:0] cmd_ba;
+  wire [`SCD_DRAM_ADDR_W-1:0] cmd_addr;
+  wire [                 2:0] step_kind;
+  wire [                 1:0] step_field;
+  wire                        restart_take;
+  wire                        applying;
+  wire                        retry_more;
+  wire [                 3:0] res_lane;
+  wire [                 2:0] res_bit;
+  wire [                 2:0] res_kind;
+  wire                        result_last;
+  wire                        res_sel_last;
+  wire                        pda_end;
+  wire                        device_skip;
+  wire                        mnt_pda;
+
   scd_train_seq #(
       .RANKS(RANKS)
   ) u_seq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_tim       (cfg_tim),
-      .cfg_mr        (cfg_mr),
-      .cfg_feat      (cfg_feat),
-      .init_done     (init_done),
-      .train_start   (train_start),
-      .maint_abort   (maint_abort),
-      .train_restart (train_restart),
-      .slot_valid    (slot_valid),
-      .slot_cmd      (slot_cmd),
-      .slot_rank     (slot_rank),
-      .slot_src      (slot_src),
-      .mrd_valid     (mrd_valid),
-      .mrd_src       (mrd_src),
-      .m_mnt_valid   (m_mnt_valid),
-      .m_mnt_cmd     (m_mnt_cmd),
-      .m_mnt_rank    (m_mnt_rank),
-      .m_mnt_bg      (m_mnt_bg),
-      .m_mnt_ba      (m_mnt_ba),
-      .m_mnt_addr    (m_mnt_addr),
-      .m_mnt_tag     (m_mnt_tag),
-      .m_mnt_ready   (m_mnt_ready),
-      .trn_pda_mask  (trn_pda_mask),
-      .m_tap_valid   (m_tap_valid),
-      .m_tap_ready   (m_tap_ready),
-      .m_tap_rank    (m_tap_rank),
-      .m_tap_lane    (m_tap_lane),
-      .m_tap_bit     (m_tap_bit),
-      .m_tap_kind    (m_tap_kind),
-      .m_tap_value   (m_tap_value),
-      .m_cap_req     (m_cap_req),
-      .m_cap_rank    (m_cap_rank),
-      .m_cap_kind    (m_cap_kind),
-      .m_cap_valid   (m_cap_valid),
-      .rank_en       (rank_en),
-      .step_en       (step_en),
-      .apply_req     (apply_req),
-      .apply_taken   (apply_taken),
-      .cfg0          (cfg0),
-      .cfg1          (cfg1),
-      .cfg2          (cfg2),
-      .wait0         (wait0),
-      .wait1         (wait1),
-      .result_rank   (result_rank),
-      .result_step   (result_step),
-      .lane_wr_field (lane_wr_field),
-      .rd_field      (rd_field),
-      .rd_rdq        (rd_rdq),
-      .rd_index      (rd_index),
-      .rd_value      (rd_value),
-      .fail_clear    (fail_clear),
-      .fail_wr       (fail_wr),
-      .sweep_clear   (sweep_clear),
-      .sample_valid  (sample_valid),
-      .decide        (decide),
-      .sweep_end     (sweep_end),
-      .accept_clear  (accept_clear),
-      .point         (point),
-      .first_point   (first_point),
-      .last_point    (last_point),
-      .step_min      (step_min),
-      .lane_newly    (lane_newly),
-      .lane_pending  (lane_pending),
-      .train_done    (train_done),
-      .train_busy    (train_busy),
-      .train_hold    (train_hold),
-      .int_train_fail(int_train_fail)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_feat       (cfg_feat),
+      .init_done      (init_done),
+      .train_start    (train_start),
+      .maint_abort    (maint_abort),
+      .train_restart  (train_restart),
+      .queues_empty   (queues_empty),
+      .drift_tap_valid(drift_tap_valid),
+      .slot_valid     (slot_valid),
+      .slot_cmd       (slot_cmd),
+      .slot_rank      (slot_rank),
+      .slot_src       (slot_src),
+      .mrd_valid      (mrd_valid),
+      .mrd_src        (mrd_src),
+      .m_mnt_valid    (m_mnt_valid),
+      .m_mnt_cmd      (m_mnt_cmd),
+      .m_mnt_rank     (m_mnt_rank),
+      .m_mnt_bg       (m_mnt_bg),
+      .m_mnt_ba       (m_mnt_ba),
+      .m_mnt_addr     (m_mnt_addr),
+      .m_mnt_tag      (m_mnt_tag),
+      .m_mnt_ready    (m_mnt_ready),
+      .m_tap_valid    (m_tap_valid),
+      .m_tap_ready    (m_tap_ready),
+      .m_tap_rank     (m_tap_rank),
+      .m_tap_lane     (m_tap_lane),
+      .m_tap_bit      (m_tap_bit),
+      .m_tap_kind     (m_tap_kind),
+      .m_tap_value    (m_tap_value),
+      .m_cap_req      (m_cap_req),
+      .m_cap_rank     (m_cap_rank),
+      .m_cap_kind     (m_cap_kind),
+      .m_cap_valid    (m_cap_valid),
+      .rank_en        (rank_en),
+      .step_en        (step_en),
+      .apply_req      (apply_req),
+      .apply_taken    (apply_taken),
+      .cfg0           (cfg0),
+      .cfg1           (cfg1),
+      .wait1          (wait1),
+      .state          (seq_state),
+      .phase          (seq_phase),
+      .pause          (seq_pause),
+      .slot_rd        (slot_rd),
+      .last_sample    (last_sample),
+      .write_half     (write_half),
+      .cap_end        (cap_end),
+      .collect_end    (collect_end),
+      .cmd_go         (cmd_go),
+      .cmd_go_wait    (cmd_go_wait),
+      .cmd_target     (cmd_target),
+      .cmd_wait       (cmd_wait),
+      .cmd_req        (cmd_req),
+      .cmd_cmd        (cmd_cmd),
+      .cmd_bg         (cmd_bg),
+      .cmd_ba         (cmd_ba),
+      .cmd_addr       (cmd_addr),
+      .step_kind      (step_kind),
+      .step_field     (step_field),
+      .restart_take   (restart_take),
+      .applying       (applying),
+      .retry_more     (retry_more),
+      .rd_rdq         (rd_rdq),
+      .res_lane       (res_lane),
+      .res_bit        (res_bit),
+      .res_kind       (res_kind),
+      .result_last    (result_last),
+      .res_sel_last   (res_sel_last),
+      .mnt_pda        (mnt_pda),
+      .result_rank    (result_rank),
+      .result_step    (result_step),
+      .lane_wr_field  (lane_wr_field),
+      .rd_value       (rd_value),
+      .fail_clear     (fail_clear),
+      .fail_wr        (fail_wr),
+      .sweep_clear    (sweep_clear),
+      .sample_valid   (sample_valid),
+      .decide         (decide),
+      .sweep_end      (sweep_end),
+      .accept_clear   (accept_clear),
+      .point          (point),
+      .first_point    (first_point),
+      .last_point     (last_point),
+      .step_min       (step_min),
+      .lane_pending   (lane_pending),
+      .train_done     (train_done),
+      .train_busy     (train_busy),
+      .train_hold     (train_hold),
+      .int_train_fail (int_train_fail)
+  );
+
+  scd_train_cmd u_cmd (
+      .cfg_tim     (cfg_tim),
+      .cfg_mr      (cfg_mr),
+      .state       (seq_state),
+      .rank        (result_rank),
+      .step        (result_step),
+      .phase       (seq_phase),
+      .pause       (seq_pause),
+      .point       (point[5:0]),
+      .vref_value  (rd_value[5:0]),
+      .train_row   (cfg2[17:0]),
+      .train_bg    (cfg2[21:20]),
+      .train_ba    (cfg2[25:24]),
+      .wait_wlmrd  (wait0[7:0]),
+      .wait_vrefdqe(wait0[15:8]),
+      .wait_vrefdqx(wait0[23:16]),
+      .ref_hold    (ref_hold[result_rank]),
+      .mnt_fire    (m_mnt_valid && m_mnt_ready),
+      .slot_rd     (slot_rd),
+      .last_sample (last_sample),
+      .write_half  (write_half),
+      .cap_end     (cap_end),
+      .collect_end (collect_end),
+      .pda_end     (pda_end),
+      .device_skip (device_skip),
+      .go          (cmd_go),
+      .go_wait     (cmd_go_wait),
+      .target      (cmd_target),
+      .wait_clocks (cmd_wait),
+      .req         (cmd_req),
+      .req_cmd     (cmd_cmd),
+      .req_bg      (cmd_bg),
+      .req_ba      (cmd_ba),
+      .req_addr    (cmd_addr),
+      .step_kind   (step_kind),
+      .step_field  (step_field)
+  );
+
+  scd_train_result u_result (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .state       (seq_state),
+      .step        (result_step),
+      .restart_take(restart_take),
+      .apply_taken (apply_taken),
+      .applying    (applying),
+      .phase       (seq_phase),
+      .retry_more  (retry_more),
+      .lane_newly  (lane_newly),
+      .tap_fire    (m_tap_valid && m_tap_ready),
+      .mnt_fire    (m_mnt_valid && m_mnt_ready),
+      .mnt_valid   (m_mnt_valid),
+      .rd_field    (rd_field),
+      .rd_rdq      (rd_rdq),
+      .rd_index    (rd_index),
+      .res_lane    (res_lane),
+      .res_bit     (res_bit),
+      .res_kind    (res_kind),
+      .result_last (result_last),
+      .res_sel_last(res_sel_last),
+      .pda_end     (pda_end),
+      .device_skip (device_skip),
+      .mnt_pda     (mnt_pda),
+      .pda_mask    (trn_pda_mask)
   );
 
   // ==========================================================================

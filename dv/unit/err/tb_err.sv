@@ -94,7 +94,6 @@ module tb_err;
   logic [BUILDS-1:0] err_rd_hold;
   logic [BUILDS*`SCD_CFG_ERR_W-1:0] cfg_err;
   logic [BUILDS-1:0] rb_valid;
-  logic [BUILDS-1:0] rb_rd_en;
   logic [BUILDS-1:0] rb_rd_all;
   logic [BUILDS*TIME_W-1:0] rb_rd_since;
   logic [BUILDS-1:0] rb_rd_count;
@@ -108,6 +107,10 @@ module tb_err;
   logic [BUILDS*RANKS-1:0] redo_zqcs;
   logic [BUILDS-1:0] init_redo_valid;
   logic [BUILDS*3-1:0] init_redo_index;
+  logic [BUILDS-1:0] sw_redo_valid;
+  logic [BUILDS-1:0] sw_redo_rank;
+  logic [BUILDS*3-1:0] sw_redo_index;
+  logic [BUILDS*18-1:0] sw_redo_opcode;
   logic [BUILDS*RANKS-1:0] train_restart;
   logic [BUILDS*RANKS-1:0] drift_restart;
   logic [BUILDS*32-1:0] err_reg_rdata;
@@ -161,7 +164,6 @@ module tb_err;
           .err_rd_hold     (err_rd_hold[b]),
           .cfg_err         (cfg_err[b*`SCD_CFG_ERR_W+:`SCD_CFG_ERR_W]),
           .rb_valid        (rb_valid[b]),
-          .rb_rd_en        (rb_rd_en[b]),
           .rb_rd_all       (rb_rd_all[b]),
           .rb_rd_since     (rb_rd_since[b*TIME_W+:TIME_W]),
           .rb_rd_count     (rb_rd_count[b]),
@@ -182,6 +184,10 @@ module tb_err;
           .redo_zqcs       (redo_zqcs[b*RANKS+:RANKS]),
           .init_redo_valid (init_redo_valid[b]),
           .init_redo_index (init_redo_index[b*3+:3]),
+          .sw_redo_valid   (sw_redo_valid[b]),
+          .sw_redo_rank    (sw_redo_rank[b]),
+          .sw_redo_index   (sw_redo_index[b*3+:3]),
+          .sw_redo_opcode  (sw_redo_opcode[b*18+:18]),
           .train_restart   (train_restart[b*RANKS+:RANKS]),
           .drift_restart   (drift_restart[b*RANKS+:RANKS]),
           .err_reg_wr      (err_reg_wr),
@@ -323,12 +329,15 @@ module tb_err;
   // Observation of one recovery
   // ==========================================================================
   longint freeze_rise, first_t0, freeze_fall;
+  int hist_mark;
   int rb_count[BUILDS];
   int par_replays[BUILDS], crc_replays[BUILDS], alerts[BUILDS], stucks[BUILDS];
   int limit_events, fatal_events, recover_events;
   longint rb_at, rb_rd_at, discard_at, rd_release_at;
   logic [TIME_W-1:0] seen_rd_since, seen_wr_since, seen_discard_since;
-  bit seen_rd_en, seen_wr_en, seen_rd_all, seen_rd_count;
+  bit seen_wr_en, seen_rd_all, seen_rd_count;
+  int sw_redos;
+  cmd_t seen_sw_redo;
   int discards;
   logic [RANKS-1:0] seen_redo_ref, seen_redo_zqcs, seen_train, seen_drift;
   bit seen_init_redo;
@@ -352,6 +361,7 @@ module tb_err;
     seen_drift = '0;
     seen_init_redo = 0;
     seen_init_index = 0;
+    sw_redos = 0;
     rd_rbs = 0;
     limit_events = 0;
     fatal_events = 0;
@@ -493,6 +503,7 @@ module tb_err;
     // full build
     if (err_freeze[B_FULL] && !freeze_prev) begin
       freeze_rise = cyc;
+      hist_mark = hist.size();
       if (first_t0 < 0) first_t0 = cyc;
     end
     if (!err_freeze[B_FULL] && freeze_prev) freeze_fall = cyc;
@@ -509,7 +520,6 @@ module tb_err;
       if (rb_wr_en[B_FULL]) begin
         if (rb_at >= 0) fail("second alert rollback");
         rb_at = cyc;
-        seen_rd_en = rb_rd_en[B_FULL];
         seen_wr_en = 1;
         seen_rd_since = rb_rd_since[TIME_W-1:0];
         seen_wr_since = rb_wr_since[TIME_W-1:0];
@@ -520,7 +530,6 @@ module tb_err;
         rb_rd_at = cyc;
         rd_rb_all = rb_rd_all[B_FULL];
         rd_rb_count = rb_rd_count[B_FULL];
-        if (!rb_rd_en[B_FULL]) fail("read rollback without rb_rd_en");
       end
     end
     seen_redo_ref |= redo_ref[RANKS-1:0];
@@ -531,6 +540,13 @@ module tb_err;
       seen_init_redo = 1;
       seen_init_index = init_redo_index[2:0];
     end
+    if (sw_redo_valid[B_FULL]) begin
+      sw_redos++;
+      seen_sw_redo = make(`SCD_CMD_MRS, sw_redo_rank[B_FULL], `SCD_SRC_INIT, sw_redo_index[2:0],
+                          sw_redo_opcode[17:0], 0);
+      if (!rb_valid[B_FULL] || !int_par_replay[B_FULL]) fail("software MRS redo outside the rollback");
+    end
+    if (sw_redo_valid[B_MIN] || sw_redo_valid[B_CRC]) fail("software MRS redo without parity replay");
     if (int_replay_limit[B_FULL]) limit_events++;
     if (int_rd_fatal[B_FULL]) fatal_events++;
     if (int_rd_recover[B_FULL]) recover_events++;
@@ -577,7 +593,14 @@ module tb_err;
     int init_index;
     logic [RANKS-1:0] involved;
     bit owner_cmd;
+    bit sw_redo;
+    cmd_t sw_cmd;
   } expect_t;
+
+  // A software MRS that sets a mode bit, as the bank unit sees it
+  function automatic bit enters_mode(input cmd_t c);
+    return (c.mr == 3 && (c.addr[2] || c.addr[4])) || (c.mr inside {1, 6} && c.addr[7]);
+  endfunction
 
   function automatic logic [17:0] mr_value(input int rank, input int mr);
     return cfg_mr[(rank*7+mr)*32+:18];
@@ -607,6 +630,7 @@ module tb_err;
     e.init_index = 0;
     e.involved = '0;
     e.owner_cmd = 0;
+    e.sw_redo = 0;
     for (int r = 0; r < RANKS; r++) begin
       power[r] = 0;
       mr3_doubt[r] = 0;
@@ -702,8 +726,16 @@ module tb_err;
     end
     for (int r = 0; r < RANKS; r++)
       if (e.involved[r]) e.close.push_back(make(`SCD_CMD_PREA, r, `SCD_SRC_ERR, 0, 18'h400, 0));
-    if (sw && !sw_cmd.tag[0] && e.involved[sw_cmd.rank])
-      e.close.push_back(make(`SCD_CMD_MRS, sw_cmd.rank, `SCD_SRC_ERR, sw_cmd.mr, sw_cmd.addr, 0));
+    // A software MRS that enters a mode goes back to its own source, which
+    // stays the owner of the mode.
+    if (sw && !sw_cmd.tag[0] && e.involved[sw_cmd.rank]) begin
+      if (enters_mode(sw_cmd)) begin
+        e.sw_redo = 1;
+        e.sw_cmd = sw_cmd;
+      end else begin
+        e.close.push_back(make(`SCD_CMD_MRS, sw_cmd.rank, `SCD_SRC_ERR, sw_cmd.mr, sw_cmd.addr, 0));
+      end
+    end
     return e;
   endfunction
 
@@ -824,6 +856,15 @@ module tb_err;
     end
   endtask
 
+  // Commands queued to fill every phase, for awake ranks in normal mode
+  task automatic dense_traffic(input int count);
+    repeat (count) begin
+      int r = $urandom_range(1);
+      if (!(cke[r] && !rank_sr[r] && !rank_pd[r])) r = 1 - r;
+      issue(make(`SCD_CMD_RD, r, `SCD_SRC_SCHED, $urandom_range(3), 18'($urandom), 7'($urandom)));
+    end
+  endtask
+
   // Runs a parity pulse and checks the recovery against the model.
   task automatic parity_case(input int width, input bit two_ranks, input int hold_reads,
                              input int restart_width = 0, input int restart_after = 0);
@@ -865,7 +906,7 @@ module tb_err;
     end
     if (rb_at < 0) fail("no rollback");
     else begin
-      if (!seen_rd_en || !seen_wr_en) fail("parity rollback without reads and writes");
+      if (!seen_wr_en) fail("parity rollback without writes");
       if (seen_rd_all || seen_rd_count) fail("parity rollback with rd_all or rd_count");
       if (seen_rd_since != now_of(first_t0 - par_win))
         fail($sformatf("rb_rd_since %0d, expected %0d", seen_rd_since, now_of(first_t0 - par_win)));
@@ -888,6 +929,11 @@ module tb_err;
       fail($sformatf("redo_zqcs %b, expected %b", seen_redo_zqcs, e.redo_zqcs));
     if (seen_train != e.train) fail($sformatf("train_restart %b, expected %b", seen_train, e.train));
     if (seen_drift != e.drift) fail($sformatf("drift_restart %b, expected %b", seen_drift, e.drift));
+    if (sw_redos != (e.sw_redo ? 1 : 0))
+      fail($sformatf("%0d software MRS redos, expected %0d", sw_redos, e.sw_redo));
+    else if (e.sw_redo && (seen_sw_redo.rank != e.sw_cmd.rank || seen_sw_redo.mr != e.sw_cmd.mr ||
+                           seen_sw_redo.addr != e.sw_cmd.addr))
+      fail($sformatf("software MRS redo %s, expected %s", show(seen_sw_redo), show(e.sw_cmd)));
     if (seen_init_redo != e.init_redo || (e.init_redo && seen_init_index != e.init_index))
       fail($sformatf("init redo %0d index %0d, expected %0d index %0d", seen_init_redo,
                      seen_init_index, e.init_redo, e.init_index));
@@ -1028,7 +1074,7 @@ module tb_err;
     else if (seen_discard_since != now_of(first_t0 - par_win)) fail("CRC discard since");
     if (rb_at < 0) fail("no CRC rollback");
     else begin
-      if (!seen_rd_en || !seen_wr_en) fail("CRC rollback without reads and writes");
+      if (!seen_wr_en) fail("CRC rollback without writes");
       if (seen_rd_since != now_of(first_t0 - par_win)) fail("CRC rollback read since");
       if (seen_wr_since != now_of(first_t0 - crc_win)) fail("CRC rollback since");
       if (rb_at <= inflight_drop_at) fail("CRC rollback with reads in flight");
@@ -1058,7 +1104,7 @@ module tb_err;
       check_commands(e, 0);
       if (e.drift != 2'b10) fail("model: drift read not in the window");
       if (seen_drift != e.drift) fail($sformatf("drift_restart %b, expected %b", seen_drift, e.drift));
-      if (rb_at < 0 || !seen_rd_en) fail("no rollback of the reads");
+      if (rb_at < 0) fail("no rollback of the reads");
       if (par_replays[B_FULL] != par_before + 1 || crc_replays[B_FULL] != crc_before)
         fail("CRC pulse with a drift read not recovered as a parity error");
     end
@@ -1082,6 +1128,19 @@ module tb_err;
     reg_read(REG_LOG0, v);
     if (!v[0] || !v[1]) fail($sformatf("LOG0 %h: no parity entry", v));
     check_log();
+
+    // The longest parity window with a command in every phase: the log
+    // still names the oldest command of the window
+    section = "dense window";
+    reg_write(REG_WINDOW, {12'd0, 4'd3, 8'd21, 8'd15});
+    par_win = 15;
+    traffic(20, 1);
+    dense_traffic(160);
+    wait_clocks(20);
+    parity_case(30, 1, 0);
+    check_log();
+    reg_write(REG_WINDOW, {12'd0, 4'd3, 8'd21, 8'd11});
+    par_win = 11;
 
     // Stuck: nothing is placed while low, then the parity recovery
     section = "stuck";
@@ -1141,9 +1200,14 @@ module tb_err;
     cmd_t oldest;
     bit found = 0;
     longint since = freeze_rise - par_win;
-    int start = (hist.size() > 32) ? hist.size() - 32 : 0;
-    for (int i = start; i < hist.size(); i++) begin
-      if (hist[i].clock >= since && hist[i].clock <= freeze_rise + 1 && !found) begin
+    int stop = hist_mark;
+    int start;
+    // The window ends before the alert clock, and the log is read once the
+    // commands of that clock are in the ring of 64.
+    while (stop > 0 && hist[stop-1].clock >= freeze_rise) stop--;
+    start = (hist_mark > 64) ? hist_mark - 64 : 0;
+    for (int i = start; i < stop; i++) begin
+      if (hist[i].clock >= since && !found) begin
         oldest = hist[i];
         found = 1;
       end
@@ -1249,6 +1313,39 @@ module tb_err;
     issue(make(`SCD_CMD_MRS, 1, `SCD_SRC_INIT, 2, 18'h01234, 0));
     traffic(3, 1);
     parity_case(30, 1, 0);
+
+    // Software MRS entering a mode in the window: the mode is restored, and
+    // the MRS goes back to the initialization unit, so software still owns
+    // the mode and can leave it
+    software_mode(1, 3, 18'h00004);
+    software_mode(0, 1, 18'h00081);
+    software_mode(1, 6, 18'h00080);
+    software_mode(0, 3, 18'h00010);
+  endtask
+
+  task automatic software_mode(input int rank, input int mr, input logic [17:0] opcode);
+    logic [17:0] leave = opcode & ~18'h00094;
+    section = $sformatf("software MR%0d mode", mr);
+    traffic(20, 1);
+    issue(make(`SCD_CMD_PREA, rank, `SCD_SRC_INIT, 0, 18'h400, 0));
+    issue(make(`SCD_CMD_MRS, rank, `SCD_SRC_INIT, mr, opcode, 0));
+    traffic(3, 1);
+    parity_case(30, 1, 0);
+    foreach (err_placed[i])
+      if (err_placed[i].cmd == `SCD_CMD_MRS && enters_mode(err_placed[i]))
+        fail($sformatf("error unit entered a mode with %s", show(err_placed[i])));
+    if (mode_mpr[rank] || mode_pda[rank] || mode_wlev[rank] || mode_vref[rank])
+      fail($sformatf("rank %0d left in a mode owned by source %0d", rank, owner[rank]));
+
+    // the initialization unit's redo, then software leaves the mode
+    issue(make(`SCD_CMD_PREA, rank, `SCD_SRC_INIT, 0, 18'h400, 0));
+    issue(make(`SCD_CMD_MRS, rank, `SCD_SRC_INIT, mr, opcode, 0));
+    traffic(2, 1);
+    if (owner[rank] != `SCD_SRC_INIT) fail("software MRS not the owner of its mode");
+    issue(make(`SCD_CMD_MRS, rank, `SCD_SRC_INIT, mr, leave, 0));
+    traffic(30, 1);
+    if (mode_mpr[rank] || mode_pda[rank] || mode_wlev[rank] || mode_vref[rank])
+      fail("software did not leave its mode");
   endtask
 
   // Read recovery: quiet time, rollback of every read, consecutive count

@@ -44,6 +44,10 @@ module tb_init;
   logic                        init_busy;
   logic                        init_redo_valid;
   logic [                 2:0] init_redo_index;
+  logic                        sw_redo_valid;
+  logic                        sw_redo_rank;
+  logic [                 2:0] sw_redo_index;
+  logic [`SCD_MR_OPCODE_W-1:0] sw_redo_opcode;
   logic [           RANKS-1:0] rank_mpr;
 
   scd_init #(
@@ -78,6 +82,10 @@ module tb_init;
       .init_busy          (init_busy),
       .init_redo_valid    (init_redo_valid),
       .init_redo_index    (init_redo_index),
+      .sw_redo_valid      (sw_redo_valid),
+      .sw_redo_rank       (sw_redo_rank),
+      .sw_redo_index      (sw_redo_index),
+      .sw_redo_opcode     (sw_redo_opcode),
       .rank_mpr           (rank_mpr)
   );
 
@@ -121,6 +129,7 @@ module tb_init;
     int stop_at;
     int redo_after;
     int redo_index;
+    int sw_redos;
   } plan_t;
 
   plan_t plans[$];
@@ -145,6 +154,7 @@ module tb_init;
       p.stop_at = -1;
       p.redo_after = -1;
       p.redo_index = 0;
+      p.sw_redos = (i >= 2) ? 3 : 0;
       plans.push_back(p);
     end
 
@@ -259,6 +269,7 @@ module tb_init;
   bit sw_active;
   longint sw_hold_release;
   int sw_index;
+  int sw_redos_sent;
 
   task automatic run_plan();
     longint ck;
@@ -302,6 +313,11 @@ module tb_init;
     redo_done = 0;
     init_redo_valid = 0;
     init_redo_index = 0;
+    sw_redo_valid = 0;
+    sw_redo_rank = 0;
+    sw_redo_index = 0;
+    sw_redo_opcode = 0;
+    sw_redos_sent = 0;
     rst_n = 0;
     rank_mpr = '0;
     repeat (3) @(posedge clk);
@@ -363,8 +379,25 @@ module tb_init;
       if (init_done && !sw_active && sw_requests.size() == 0 && rank_hold != '0)
         fail("rank held with no software MRS");
 
+      // Error recovery sends a software MRS again, with nothing else pending
+      // or while the last MRS waits out tMOD. It carries no PDA burst.
+      sw_redo_valid = 0;
+      if (sw_redos_sent < plan.sw_redos && init_done && !mrs_req && sw_requests.size() == 0 &&
+          ((!mrs_busy && !sw_active) || (sw_active && mrs_ck >= 0)) && $urandom_range(20) == 0) begin
+        cmd_t c;
+        sw_redo_valid = 1;
+        sw_redo_rank = plan.two_ranks ? 1'($urandom) : 1'b0;
+        sw_redo_index = 3'($urandom_range(6));
+        sw_redo_opcode = 18'($urandom);
+        c = make(`SCD_CMD_MRS, sw_redo_rank, sw_redo_index, sw_redo_opcode, 0);
+        c.software = 1;
+        sw_requests.push_back(c);
+        req_at = cyc;
+        sw_redos_sent++;
+      end
+
       // Software MRS requests: some before init_done, the rest after
-      if (sw_index < plan.sw_mrs && !mrs_busy && !mrs_req &&
+      if (!sw_redo_valid && sw_index < plan.sw_mrs && !mrs_busy && !mrs_req &&
           ((plan.early_mrs && sw_index == 0 && reset_rise_at >= 0 && cyc == reset_rise_at + 5) ||
            (init_done && $urandom_range(
               30
@@ -429,11 +462,11 @@ module tb_init;
         if (4 * (cyc + 2) < mrs_ck + plan.tmod)
           fail($sformatf(
                "hold released %0d CK after MRS, tMOD %0d", 4 * (cyc + 2) - mrs_ck, plan.tmod));
-        if (mrs_busy) fail("mrs_busy kept after the hold was released");
+        if (mrs_busy && sw_requests.size() == 0) fail("mrs_busy kept after the hold was released");
         sw_active = 0;
         sw_done++;
       end
-      if (sw_done == plan.sw_mrs && done_at >= 0 && !mrs_busy) break;
+      if (sw_done == plan.sw_mrs + plan.sw_redos && done_at >= 0 && !mrs_busy) break;
     end
     if (expected.size() != 0)
       fail($sformatf("%0d commands of the sequence missing", expected.size()));

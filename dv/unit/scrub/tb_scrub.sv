@@ -259,6 +259,19 @@ module tb_scrub;
     while (gaps.size() < 5) @(posedge clk);
     foreach (gaps[i]) if (gaps[i] != 42) fail($sformatf("request %0d clocks after a grant", gaps[i]));
 
+    // a larger interval written while traffic is closed still counts from
+    // the previous grant
+    gaps.delete();
+    while (gaps.size() == 0) @(posedge clk);
+    @(negedge clk);
+    traffic_ok = 1'b0;
+    repeat (80) @(posedge clk);
+    reg_write(`SCD_REG_SCRUB_INTERVAL, 32'd200);
+    traffic_ok = 1'b1;
+    gaps.delete();
+    while (gaps.size() == 0) @(posedge clk);
+    if (gaps[0] != 202) fail($sformatf("request %0d clocks after a grant, interval raised to 200", gaps[0]));
+
     // full passes with two ranks, then one rank, under back-pressure
     reg_write(`SCD_REG_SCRUB_INTERVAL, 32'd0);
     ready_pct = 60;

@@ -49,6 +49,9 @@ module tb_train;
   logic                                 train_start;
   logic [                  RANKS-1:0]   maint_abort;
   logic [                  RANKS-1:0]   train_restart;
+  logic [                  RANKS-1:0]   ref_hold;
+  logic                                 queues_empty;
+  logic                                 drift_tap_valid;
   logic [            `SCD_PHASES-1:0]   slot_valid;
   logic [`SCD_PHASES*`SCD_CMD_W-1:0]    slot_cmd;
   logic [            `SCD_PHASES-1:0]   slot_rank;
@@ -104,6 +107,9 @@ module tb_train;
       .train_start   (train_start),
       .maint_abort   (maint_abort),
       .train_restart (train_restart),
+      .ref_hold      (ref_hold),
+      .queues_empty  (queues_empty),
+      .drift_tap_valid(drift_tap_valid),
       .slot_valid    (slot_valid),
       .slot_cmd      (slot_cmd),
       .slot_rank     (slot_rank),
@@ -736,6 +742,9 @@ module tb_train;
     train_start = 1'b0;
     maint_abort = '0;
     train_restart = '0;
+    ref_hold = '0;
+    queues_empty = 1'b1;
+    drift_tap_valid = 1'b0;
     trn_reg_wr = 1'b0;
     xreg_addr = '0;
     xreg_wdata = '0;
@@ -886,6 +895,49 @@ module tb_train;
       fail("APPLY did not write the stored results");
 
     $display("window rules: done");
+
+    // ------------------------------------------------------------------------
+    // Start with lines queued, a drift tap write under way and a refresh
+    // sequence on rank 0
+    // ------------------------------------------------------------------------
+    reg_write(12'h400, 32'h3D);
+    @(negedge clk);
+    queues_empty = 1'b0;
+    drift_tap_valid = 1'b1;
+    ref_hold[0] = 1'b1;
+    value = tap_writes;
+    total = mrs_count;
+    train_start = 1'b1;
+    @(negedge clk);
+    train_start = 1'b0;
+    repeat (3) @(posedge clk);
+    if (train_done) fail("train_done kept after train_start");
+    repeat (50) begin
+      @(posedge clk);
+      if (train_busy || train_hold != '0) fail("training took a rank while lines were queued");
+    end
+    @(negedge clk);
+    queues_empty = 1'b1;
+    repeat (50) begin
+      @(posedge clk);
+      if (train_busy) fail("training started under a drift tap write");
+    end
+    if (tap_writes != value) fail("training tap write before the drift tap write ended");
+    @(negedge clk);
+    drift_tap_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    if (!train_busy) fail("training did not start once the lines drained");
+    repeat (200) begin
+      @(posedge clk);
+      if (m_mnt_valid && m_mnt_rank == 1'b0) fail("training command on a rank in a refresh sequence");
+    end
+    if (mrs_count != total) fail("training entered a mode during the refresh sequence");
+    @(negedge clk);
+    ref_hold[0] = 1'b0;
+    wait_done(1500000);
+    for (int r = 0; r < 2; r++)
+      if (in_training_mode(r)) fail("rank left in a training mode after the restart");
+    $display("start under traffic: done");
     if (errors != 0) begin
       $display("TEST tb_train FAIL: %0d errors", errors);
     end else begin
