@@ -16,6 +16,10 @@ dv/sva/scd_train_checker.sv
 dv/sva/scd_drift_checker.sv
 dv/sva/scd_err_top_checker.sv
 dv/sva/scd_err_checker.sv
+dv/sva/scd_sched_order_rules.sv
+dv/sva/scd_sched_order_checker.sv
+dv/sva/scd_axi_order_rules.sv
+dv/sva/scd_axi_order_checker.sv
 dv/sva/scd_cover_axi.sv
 dv/sva/scd_cover_dfi.sv
 dv/sva/scd_cover_arb.sv

@@ -128,3 +128,10 @@ bind scd_train_win scd_train_win_checker u_scd_train_win_checker (.*);
 bind scd_drift scd_drift_checker #(.RANKS(RANKS)) u_scd_drift_checker (.*);
 
 bind scd_err scd_err_checker #(.RANKS(RANKS)) u_scd_err_checker (.*);
+
+bind scd_sched scd_sched_order_checker #(
+    .RANKS     (RANKS),
+    .RD_ENTRIES(RD_ENTRIES),
+    .WR_ENTRIES(WR_ENTRIES)
+) u_order_checker (.*);
+bind scd_axi_port scd_axi_order_checker u_order_checker (.*);
