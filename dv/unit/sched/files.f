@@ -14,3 +14,6 @@ dv/sva/scd_sched_checker.sv
 dv/unit/sched/sched_env.sv
 dv/unit/sched/tb_sched.sv
 dv/sva/scd_sched_wrq_checker.sv
+dv/sva/scd_sched_order_rules.sv
+dv/sva/scd_sched_order_checker.sv
+dv/sva/scd_sched_order_bind.sv
