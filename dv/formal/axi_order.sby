@@ -10,9 +10,11 @@ read: depth 8
 write: mode bmc
 write: depth 8
 read_cover: mode cover
-read_cover: depth 10
+read_cover: vcd off
+read_cover: depth 8
 write_cover: mode cover
-write_cover: depth 10
+write_cover: vcd off
+write_cover: depth 8
 
 [engines]
 read: abc bmc3

@@ -10,8 +10,9 @@ order: depth 14
 order_ecc: mode bmc
 order_ecc: depth 14
 age: mode bmc
-age: depth 40
+age: depth 38
 cover: mode cover
+cover: vcd off
 cover: depth 14
 
 [engines]
