@@ -5,46 +5,46 @@
 
 module scd_train_cmd (
     /* verilator lint_off UNUSEDSIGNAL */  // buses read in part
-    input  wire [     `SCD_CFG_TIM_W-1:0] cfg_tim,
-    input  wire [      `SCD_CFG_MR_W-1:0] cfg_mr,
+    input wire [`SCD_CFG_TIM_W-1:0] cfg_tim,
+    input wire [ `SCD_CFG_MR_W-1:0] cfg_mr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                    4:0] state,
-    input  wire                           rank,
-    input  wire [                    1:0] step,
-    input  wire                           phase,
-    input  wire                           pause,
-    input  wire [                    5:0] point,
-    input  wire [                    5:0] vref_value,
-    input  wire [         `SCD_ROW_W-1:0] train_row,
-    input  wire [          `SCD_BG_W-1:0] train_bg,
-    input  wire [          `SCD_BA_W-1:0] train_ba,
-    input  wire [                    7:0] wait_wlmrd,
-    input  wire [                    7:0] wait_vrefdqe,
-    input  wire [                    7:0] wait_vrefdqx,
-    input  wire                           ref_hold,
-    input  wire                           mnt_fire,
+    input wire [               4:0] state,
+    input wire                      rank,
+    input wire [               1:0] step,
+    input wire                      phase,
+    input wire                      pause,
+    input wire [               5:0] point,
+    input wire [               5:0] vref_value,
+    input wire [    `SCD_ROW_W-1:0] train_row,
+    input wire [     `SCD_BG_W-1:0] train_bg,
+    input wire [     `SCD_BA_W-1:0] train_ba,
+    input wire [               7:0] wait_wlmrd,
+    input wire [               7:0] wait_vrefdqe,
+    input wire [               7:0] wait_vrefdqx,
+    input wire                      ref_hold,
+    input wire                      mnt_fire,
 
     // sample and PDA terms
-    input  wire                           slot_rd,
-    input  wire                           last_sample,
-    input  wire                           write_half,
-    input  wire                           cap_end,
-    input  wire                           collect_end,
-    input  wire                           pda_end,
-    input  wire                           device_skip,
+    input wire slot_rd,
+    input wire last_sample,
+    input wire write_half,
+    input wire cap_end,
+    input wire collect_end,
+    input wire pda_end,
+    input wire device_skip,
 
     // next state and request
-    output reg                            go,
-    output reg                            go_wait,
-    output reg  [                    4:0] target,
-    output reg  [                    8:0] wait_clocks,
-    output reg                            req,
-    output reg  [         `SCD_CMD_W-1:0] req_cmd,
-    output reg  [          `SCD_BG_W-1:0] req_bg,
-    output reg  [          `SCD_BA_W-1:0] req_ba,
-    output reg  [   `SCD_DRAM_ADDR_W-1:0] req_addr,
-    output wire [                    2:0] step_kind,
-    output wire [                    1:0] step_field
+    output reg                         go,
+    output reg                         go_wait,
+    output reg  [                 4:0] target,
+    output reg  [                 8:0] wait_clocks,
+    output reg                         req,
+    output reg  [      `SCD_CMD_W-1:0] req_cmd,
+    output reg  [       `SCD_BG_W-1:0] req_bg,
+    output reg  [       `SCD_BA_W-1:0] req_ba,
+    output reg  [`SCD_DRAM_ADDR_W-1:0] req_addr,
+    output wire [                 2:0] step_kind,
+    output wire [                 1:0] step_field
 );
 
   `include "scd_train_defs.vh"
@@ -52,7 +52,7 @@ module scd_train_cmd (
   localparam OPCODE_W = `SCD_MR_OPCODE_W;
   localparam A10 = 10;
 
-  wire write_step = (step == STEP_VREF);
+  wire                write_step = (step == STEP_VREF);
 
   // Opcodes and waits of the step
   wire [         2:0] mode_mr;
@@ -99,9 +99,9 @@ module scd_train_cmd (
   // ==========================================================================
   task prea;
     begin
-      req      = 1'b1;
-      req_cmd  = `SCD_CMD_PREA;
-      req_addr = {`SCD_DRAM_ADDR_W{1'b0}};
+      req           = 1'b1;
+      req_cmd       = `SCD_CMD_PREA;
+      req_addr      = {`SCD_DRAM_ADDR_W{1'b0}};
       req_addr[A10] = 1'b1;
     end
   endtask

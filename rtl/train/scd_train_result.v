@@ -4,24 +4,24 @@
 `include "scd_defs.vh"
 
 module scd_train_result (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire [              4:0] state,
-    input  wire [              1:0] step,
-    input  wire                     restart_take,
-    input  wire [              1:0] apply_taken,
-    input  wire                     applying,
-    input  wire                     phase,
-    input  wire                     retry_more,
-    input  wire [`SCD_DQ_BYTES-1:0] lane_newly,
-    input  wire                     tap_fire,
-    input  wire                     mnt_fire,
-    input  wire                     mnt_valid,
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [              4:0] state,
+    input wire [              1:0] step,
+    input wire                     restart_take,
+    input wire [              1:0] apply_taken,
+    input wire                     applying,
+    input wire                     phase,
+    input wire                     retry_more,
+    input wire [`SCD_DQ_BYTES-1:0] lane_newly,
+    input wire                     tap_fire,
+    input wire                     mnt_fire,
+    input wire                     mnt_valid,
 
     // result register read
-    output reg  [              1:0] rd_field,
-    output reg                      rd_rdq,
-    output reg  [              6:0] rd_index,
+    output reg [1:0] rd_field,
+    output reg       rd_rdq,
+    output reg [6:0] rd_index,
 
     // sequencer terms
     output wire [              3:0] res_lane,

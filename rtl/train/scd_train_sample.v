@@ -4,45 +4,45 @@
 `include "scd_defs.vh"
 
 module scd_train_sample (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire [                       4:0] state,
-    input  wire [                       1:0] step,
-    input  wire                              rank,
-    input  wire                              restart_take,
-    input  wire                              mnt_fire,
-    input  wire [            `SCD_CMD_W-1:0] mnt_cmd,
-    input  wire                              m_cap_valid,
-    input  wire [                       3:0] samples,
-    input  wire [                       7:0] cap_timeout,
-    input  wire [                       7:0] rd_timeout,
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire [           4:0] state,
+    input wire [           1:0] step,
+    input wire                  rank,
+    input wire                  restart_take,
+    input wire                  mnt_fire,
+    input wire [`SCD_CMD_W-1:0] mnt_cmd,
+    input wire                  m_cap_valid,
+    input wire [           3:0] samples,
+    input wire [           7:0] cap_timeout,
+    input wire [           7:0] rd_timeout,
 
     // slot bus and maintenance reads
-    input  wire [           `SCD_PHASES-1:0] slot_valid,
-    input  wire [`SCD_PHASES*`SCD_CMD_W-1:0] slot_cmd,
-    input  wire [           `SCD_PHASES-1:0] slot_rank,
-    input  wire [`SCD_PHASES*`SCD_SRC_W-1:0] slot_src,
-    input  wire                              mrd_valid,
-    input  wire [            `SCD_SRC_W-1:0] mrd_src,
+    input wire [           `SCD_PHASES-1:0] slot_valid,
+    input wire [`SCD_PHASES*`SCD_CMD_W-1:0] slot_cmd,
+    input wire [           `SCD_PHASES-1:0] slot_rank,
+    input wire [`SCD_PHASES*`SCD_SRC_W-1:0] slot_src,
+    input wire                              mrd_valid,
+    input wire [            `SCD_SRC_W-1:0] mrd_src,
 
     // sequencer terms
-    output wire                              mrd_hit,
-    output reg                               slot_rd,
-    output wire                              last_sample,
-    output wire                              write_half,
-    output wire                              cap_end,
-    output wire                              collect_end,
-    output wire                              cap_req
+    output wire mrd_hit,
+    output reg  slot_rd,
+    output wire last_sample,
+    output wire write_half,
+    output wire cap_end,
+    output wire collect_end,
+    output wire cap_req
 );
 
   `include "scd_train_defs.vh"
 
-  reg  [3:0] issued_reg;
-  reg        write_half_reg;
-  reg  [7:0] timer_reg;
-  reg  [4:0] read_out_reg;
-  reg        cap_req_reg;
-  integer    p;
+  reg     [3:0] issued_reg;
+  reg           write_half_reg;
+  reg     [7:0] timer_reg;
+  reg     [4:0] read_out_reg;
+  reg           cap_req_reg;
+  integer       p;
 
   // ==========================================================================
   // Slot bus watch for the gate capture
