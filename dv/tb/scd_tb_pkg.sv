@@ -79,7 +79,7 @@ package scd_tb_pkg;
       urgent_qos  = 15;
       wr_hi       = 32;
       wr_lo       = 8;
-      age_cap     = 512;
+      age_cap     = 256;
       page_to     = 64;
       fwd_wait    = 8;
       retain      = 0;

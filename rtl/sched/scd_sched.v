@@ -170,8 +170,7 @@ module scd_sched #(
   // ==========================================================================
   // An entry ages one step per tick, a tick being a quarter of the age cap
   // rounded up. Five steps mark it late, which happens more than the cap and
-  // at most 5*ceil(cap/4) clocks after insert. Steps go on to 15 so that late
-  // reads and late writes can be compared. A cap of zero disables aging.
+  // at most 5*ceil(cap/4) clocks after insert. A cap of zero disables aging.
   reg [PRESCALE_W-1:0] age_period_reg;
   reg age_enable_reg;
   reg [PRESCALE_W-1:0] prescale_reg;
@@ -382,6 +381,14 @@ module scd_sched #(
   reg                   fwd_hold_reg;
   reg                   merge_hold_reg;
   wire                  merge_room;
+  reg  [     BANKS-1:0] rq_miss_reg;
+  reg  [     BANKS-1:0] wq_miss_reg;
+
+  // A queue off the bus direction opens rows only in banks where the bus
+  // direction had no pending miss in the previous clock, so that its row
+  // cannot hold a bank the bus direction needs.
+  wire [     BANKS-1:0] rq_act_bank_ok = act_bank_ok & ~(wq_miss_reg & {BANKS{write_mode_reg}});
+  wire [     BANKS-1:0] wq_act_bank_ok = act_bank_ok & ~(rq_miss_reg & {BANKS{~write_mode_reg}});
 
   wire                  shown_read = cas_valid_reg & ~cas_write_reg;
   wire                  shown_write = cas_valid_reg & cas_write_reg;
@@ -408,7 +415,9 @@ module scd_sched #(
   wire [    BANK_W-1:0] rq_cas_bank;
   wire                  rq_cas_ap;
   wire                  rq_act_found;
+  /* verilator lint_off UNUSEDSIGNAL */  // activates are taken by bus direction
   wire [           1:0] rq_act_level;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                  rq_act_rank;
   wire [ `SCD_BG_W-1:0] rq_act_bg;
   wire [ `SCD_BA_W-1:0] rq_act_ba;
@@ -429,7 +438,6 @@ module scd_sched #(
   wire                  rq_dram_any;
   wire                  rq_late_any;
   wire                  rq_live_any;
-  wire [           3:0] rq_late_level;
   wire [     RANKS-1:0] rq_rank_pending;
   wire                  rq_fail_any;
   wire [`SCD_IDX_W-1:0] rq_fail_index;
@@ -445,7 +453,9 @@ module scd_sched #(
   wire [    BANK_W-1:0] wq_cas_bank;
   wire                  wq_cas_ap;
   wire                  wq_act_found;
+  /* verilator lint_off UNUSEDSIGNAL */  // activates are taken by bus direction
   wire [           1:0] wq_act_level;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                  wq_act_rank;
   wire [ `SCD_BG_W-1:0] wq_act_bg;
   wire [ `SCD_BA_W-1:0] wq_act_ba;
@@ -464,13 +474,11 @@ module scd_sched #(
   wire                  wq_write_late_any;
   wire                  wq_rmw_any;
   wire                  wq_live_any;
-  wire [           3:0] wq_late_level;
   wire [     RANKS-1:0] wq_rank_pending;
   wire [WR_COUNT_W-1:0] wq_pending_count;
   wire                  wq_free_ge1;
   wire                  wq_free_ge2;
   wire                  wq_rmw_late_any;
-  wire [           3:0] wq_rmw_late_level;
   wire                  wq_fail_any;
   wire [`SCD_IDX_W-1:0] wq_fail_index;
   wire [   MERGE_W-1:0] wq_merge_back;
@@ -512,7 +520,7 @@ module scd_sched #(
       .bank_clear     (bank_clear),
       .bank_open      (bank_open),
       .cas_bank_ok    (cas_rd_bank_ok),
-      .act_bank_ok    (act_bank_ok),
+      .act_bank_ok    (rq_act_bank_ok),
       .pre_bank_ok    (pre_entry_ok),
       .bank_reserved  (reserved_reg),
       .ap_bank        (ap_bank),
@@ -576,7 +584,6 @@ module scd_sched #(
       .dram_any       (rq_dram_any),
       .late_any       (rq_late_any),
       .live_any       (rq_live_any),
-      .late_level     (rq_late_level),
       .rank_pending   (rq_rank_pending),
       .undelivered    (rd_undelivered),
       .free_ge1       (rd_free_ge1),
@@ -627,7 +634,7 @@ module scd_sched #(
       .bank_open        (bank_open),
       .cas_rd_bank_ok   (cas_rd_bank_ok),
       .cas_wr_bank_ok   (cas_wr_bank_ok),
-      .act_bank_ok      (act_bank_ok),
+      .act_bank_ok      (wq_act_bank_ok),
       .pre_bank_ok      (pre_entry_ok),
       .bank_reserved    (reserved_reg),
       .ap_bank          (ap_bank),
@@ -696,9 +703,7 @@ module scd_sched #(
       .write_late_any   (wq_write_late_any),
       .rmw_any          (wq_rmw_any),
       .rmw_late_any     (wq_rmw_late_any),
-      .rmw_late_level   (wq_rmw_late_level),
       .live_any         (wq_live_any),
-      .late_level       (wq_late_level),
       .rank_pending     (wq_rank_pending),
       .pending_count    (wq_pending_count),
       .free_ge1         (wq_free_ge1),
@@ -712,16 +717,25 @@ module scd_sched #(
   wire [BANKS-1:0] hit_any = rq_bank_hit | wq_bank_hit;
   wire [BANKS-1:0] hit_two = rq_bank_hit2 | wq_bank_hit2 | (rq_bank_hit & wq_bank_hit);
   wire [BANKS-1:0] miss_any = rq_bank_miss | wq_bank_miss;
-  wire [BANKS-1:0] late_miss_any = rq_bank_late_miss | wq_bank_late_miss;
+  wire [BANKS-1:0] late_miss_any = (rq_bank_late_miss & {BANKS{~write_mode_reg}}) |
+      wq_bank_late_miss;
   wire [BANKS-1:0] late_hit_any = rq_bank_late_hit | wq_bank_late_hit;
 
   // Auto-precharge when the picked hit is the last one and a miss waits.
   assign ap_bank = ~hit_two & miss_any;
 
-  // A late miss reserves its bank, and younger hits stop.
+  // A late miss of the bus direction reserves its bank, and younger hits
+  // stop.
   always @(posedge clk) begin
-    if (!rst_n) reserved_reg <= {BANKS{1'b0}};
-    else reserved_reg <= late_miss_any;
+    if (!rst_n) begin
+      reserved_reg <= {BANKS{1'b0}};
+      rq_miss_reg  <= {BANKS{1'b0}};
+      wq_miss_reg  <= {BANKS{1'b0}};
+    end else begin
+      reserved_reg <= late_miss_any;
+      rq_miss_reg  <= rq_bank_miss;
+      wq_miss_reg  <= wq_bank_miss;
+    end
   end
 
   // A reserved bank grants RESERVE_LIMIT column commands to the late hits
@@ -774,44 +788,63 @@ module scd_sched #(
   // Bus direction
   // ==========================================================================
   // Writes take the bus at the high watermark (a drain, left at the low
-  // watermark) or while no read is ready and a write is. A late entry of
-  // the other direction turns the bus when the current one has none or
-  // only younger ones, by age step. The
-  // bus also turns when the current direction has placed no column command
-  // for STALL_LIMIT clocks and the other one has work, because a late hit
-  // of one direction can hold the bank that a late miss of the other needs.
+  // watermark) or while no read is ready and a write is. Ages are compared
+  // only inside a direction. A late entry of the other direction turns the
+  // bus once the current direction has placed MIN_RUN column commands, and
+  // a direction that holds late entries keeps the bus for MIN_RUN column
+  // commands after a turn. Late entries of both directions then alternate
+  // in runs instead of turning the bus for every entry that ages.
+  //
+  // A drain ends early in its last TAIL_LINES writes when no write had an
+  // activate candidate or an open row in the previous clock and reads are
+  // waiting, so that the activate slots go to reads instead of waiting for
+  // the busy banks of the last few writes.
+  //
+  // The bus also turns when the current direction has placed no column
+  // command for STALL_LIMIT clocks and the other one has work, because a
+  // late hit of one direction can hold the bank that a late miss of the
+  // other needs.
   localparam STALL_W = 5;
   localparam [STALL_W-1:0] STALL_LIMIT = 5'd16;
+  localparam RUN_W = 4;
+  localparam [RUN_W-1:0] MIN_RUN = 4'd8;
+  localparam [7:0] TAIL_LINES = 8'd4;
 
   reg drain_reg;
+  reg tail_reg;
+  reg write_stuck_reg;
   reg [STALL_W-1:0] stall_reg;
+  reg [RUN_W-1:0] run_reg;
   wire [WR_COUNT_W+7:0] write_count = {8'd0, wq_pending_count};
   wire write_high = (cfg_wr_high != 8'd0) & (write_count >= {{WR_COUNT_W{1'b0}}, cfg_wr_high});
   wire write_low = (write_count <= {{WR_COUNT_W{1'b0}}, cfg_wr_low});
+  wire write_tail = (write_count <= {{WR_COUNT_W{1'b0}}, cfg_wr_low} +
+                     {{WR_COUNT_W{1'b0}}, TAIL_LINES});
   wire stalled = (stall_reg >= STALL_LIMIT);
+  wire run_done = (run_reg == MIN_RUN);
+
   // A late merge read counts as a late read, so a stream of full writes
   // cannot keep the bus from it.
   wire read_late_any = rq_late_any | wq_rmw_late_any;
-  wire [3:0] read_late_level = (wq_rmw_late_level > rq_late_level) ? wq_rmw_late_level :
-      rq_late_level;
-  wire write_older = (wq_late_level > read_late_level);
-  wire read_older = (read_late_level > wq_late_level);
+  wire hold_read = ~run_done & read_late_any;
+  wire hold_write = ~run_done & wq_write_late_any;
+  wire drain_stuck = drain_reg & write_tail & write_stuck_reg & rq_dram_any;
 
-  wire late_write_first = wq_write_late_any & (~read_late_any | write_older);
-  wire late_read_first = read_late_any & (~wq_write_late_any | read_older);
-
-  wire to_write = wq_write_any & (stalled | (~late_read_first &
-      (write_high | (~rq_ready_any & wq_write_ready_any) | late_write_first)));
-  wire to_read = ~wq_write_any | (stalled & (rq_dram_any | wq_rmw_any)) | (~late_write_first &
-      (late_read_first | (drain_reg ? write_low :
-                          (rq_ready_any & (~wq_write_ready_any | write_low)))));
+  wire to_write = wq_write_any & (stalled | (wq_write_late_any & run_done) | (~hold_read &
+      (write_high | (~rq_ready_any & wq_write_ready_any))));
+  wire to_read = ~wq_write_any | (stalled & (rq_dram_any | wq_rmw_any)) |
+      (read_late_any & run_done) | drain_stuck |
+      (~hold_write & (drain_reg ? write_low : (rq_ready_any & (~wq_write_ready_any | write_low))));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_mode_reg <= 1'b0;
-      drain_reg      <= 1'b0;
-      write_any_reg  <= 1'b0;
-      stall_reg      <= {STALL_W{1'b0}};
+      write_mode_reg  <= 1'b0;
+      drain_reg       <= 1'b0;
+      write_any_reg   <= 1'b0;
+      stall_reg       <= {STALL_W{1'b0}};
+      run_reg         <= {RUN_W{1'b0}};
+      tail_reg        <= 1'b0;
+      write_stuck_reg <= 1'b0;
     end else begin
       write_any_reg <= wq_write_any;
       if (!write_mode_reg) begin
@@ -825,8 +858,12 @@ module scd_sched #(
       end else if (write_high) begin
         drain_reg <= 1'b1;
       end
+      tail_reg        <= write_mode_reg & drain_reg & write_tail & ~to_read;
+      write_stuck_reg <= ~wq_act_found & ~wq_write_ready_any;
       if (cas_fire || (write_mode_reg ? to_read : to_write)) stall_reg <= {STALL_W{1'b0}};
       else if (!stalled) stall_reg <= stall_reg + {{(STALL_W - 1) {1'b0}}, 1'b1};
+      if (write_mode_reg ? to_read : to_write) run_reg <= {RUN_W{1'b0}};
+      else if (cas_fire && !run_done) run_reg <= run_reg + {{(RUN_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -902,11 +939,10 @@ module scd_sched #(
   // Column pick across queues, with the empty-queue bypass
   // ==========================================================================
   // Equal levels go to the queue of the bus direction, except that late
-  // entries of both queues take turns.
+  // reads and late merge reads take turns.
   reg  late_turn_reg;
   wire cas_tie = wq_cas_found & rq_cas_found & (wq_cas_level == rq_cas_level);
-  wire act_tie = wq_act_found & rq_act_found & (wq_act_level == rq_act_level);
-  wire late_tie = (cas_tie & (wq_cas_level == 2'd3)) | (act_tie & (wq_act_level == 2'd3));
+  wire late_tie = cas_tie & (wq_cas_level == 2'd3);
   wire tie_to_wq = late_tie ? late_turn_reg : write_mode_reg;
 
   always @(posedge clk) begin
@@ -970,8 +1006,10 @@ module scd_sched #(
   // ==========================================================================
   // Activate pick across queues
   // ==========================================================================
-  wire act_take_wq = wq_act_found & (~rq_act_found | (wq_act_level > rq_act_level) |
-                                     (act_tie & tie_to_wq));
+  // The queue of the bus direction has the activate, and the other queue
+  // fills the slots it leaves. In the tail of a drain the read queue goes
+  // first, so that rows for the reads are open when the bus turns.
+  wire act_take_wq = wq_act_found & (~rq_act_found | (write_mode_reg & ~tail_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -121,7 +121,6 @@ module scd_sched_rdq #(
     output wire                  dram_any,
     output wire                  late_any,
     output wire                  live_any,
-    output wire [           3:0] late_level,
     output wire [     RANKS-1:0] rank_pending,
     output wire [   ENTRIES-1:0] undelivered,
     output reg                   free_ge1,
@@ -139,8 +138,7 @@ module scd_sched_rdq #(
   localparam [1:0] ST_PEND = 2'd1;
   localparam [1:0] ST_ISSUED = 2'd2;
 
-  localparam [3:0] AGE_LATE = 4'd5;
-  localparam [3:0] AGE_MAX = 4'd15;
+  localparam [2:0] AGE_LATE = 3'd5;
 
   function automatic [BANK_W-1:0] bank_of;
     input rank;
@@ -173,7 +171,6 @@ module scd_sched_rdq #(
   wire [           ENTRIES-1:0] dram;
   wire [           ENTRIES-1:0] late;
   wire [           ENTRIES-1:0] urgent;
-  wire [         ENTRIES*4-1:0] age_flat;
   wire [           ENTRIES-1:0] hit_now;
   wire [           ENTRIES-1:0] cas_req;
   wire [           ENTRIES-1:0] act_req;
@@ -198,7 +195,7 @@ module scd_sched_rdq #(
       reg [`SCD_ROW_W-1:0] row_reg;
       reg [`SCD_COL_W-1:0] col_reg;
       reg urgent_reg;
-      reg [3:0] age_reg;
+      reg [2:0] age_reg;
       reg hit_reg;
       reg has_src_reg;
       reg [`SCD_IDX_W-1:0] src_reg;
@@ -243,7 +240,6 @@ module scd_sched_rdq #(
       assign pend[gi] = (state_reg == ST_PEND);
       assign dram[gi] = pend[gi] & ~has_src_reg;
       assign late[gi] = dram[gi] & age_enable & (age_reg >= AGE_LATE);
-      assign age_flat[gi*4+:4] = age_reg;
       assign urgent[gi] = urgent_reg;
       assign hit_now[gi] = hit_reg & open;
 
@@ -275,19 +271,19 @@ module scd_sched_rdq #(
         if (!rst_n) begin
           state_reg   <= ST_FREE;
           urgent_reg  <= 1'b0;
-          age_reg     <= 4'd0;
+          age_reg     <= 3'd0;
           has_src_reg <= 1'b0;
         end else if (alloc) begin
           state_reg   <= ST_PEND;
           urgent_reg  <= ins_urgent;
-          age_reg     <= 4'd0;
+          age_reg     <= 3'd0;
           has_src_reg <= ins_has_src;
         end else begin
           if ((state_reg == ST_PEND) && (cas_issued || fwd_issued)) state_reg <= ST_ISSUED;
           else if ((state_reg == ST_ISSUED) && done) state_reg <= ST_FREE;
           else if (rollback && !give_up) state_reg <= ST_PEND;
           if (has_src_reg && wr_freeing[src_reg[WR_IDX_W-1:0]]) has_src_reg <= 1'b0;
-          if (age_tick && (age_reg != AGE_MAX)) age_reg <= age_reg + 4'd1;
+          if (age_tick && (age_reg != AGE_LATE)) age_reg <= age_reg + 3'd1;
         end
       end
 
@@ -516,15 +512,6 @@ module scd_sched_rdq #(
   assign dram_any  = |dram;
   assign late_any  = |late;
   assign live_any  = |live;
-
-  // highest age step among the late entries of the bus direction
-  scd_sched_level #(
-      .ENTRIES(ENTRIES)
-  ) u_level (
-      .flag (dram),
-      .age  (age_flat),
-      .level(late_level)
-  );
 
   genvar gr;
   generate

@@ -141,9 +141,7 @@ module scd_sched_wrq #(
     output wire                  write_late_any,
     output wire                  rmw_any,
     output wire                  rmw_late_any,
-    output wire [           3:0] rmw_late_level,
     output wire                  live_any,
-    output wire [           3:0] late_level,
     output wire [     RANKS-1:0] rank_pending,
     output reg  [   COUNT_W-1:0] pending_count,
     output reg                   free_ge1,
@@ -167,8 +165,7 @@ module scd_sched_wrq #(
   localparam [2:0] ST_PEND = 3'd3;
   localparam [2:0] ST_DONE = 3'd4;
 
-  localparam [3:0] AGE_LATE = 4'd5;
-  localparam [3:0] AGE_MAX = 4'd15;
+  localparam [2:0] AGE_LATE = 3'd5;
 
   function automatic [BANK_W-1:0] bank_of;
     input rank;
@@ -205,8 +202,8 @@ module scd_sched_wrq #(
   wire [           ENTRIES-1:0] dram;
   wire [           ENTRIES-1:0] late;
   wire [           ENTRIES-1:0] urgent;
-  wire [         ENTRIES*4-1:0] age_flat;
   wire [           ENTRIES-1:0] in_direction;
+  wire [           ENTRIES-1:0] reserving;
   wire [           ENTRIES-1:0] hit_now;
   wire [           ENTRIES-1:0] cas_req;
   wire [           ENTRIES-1:0] act_req;
@@ -232,7 +229,7 @@ module scd_sched_wrq #(
       reg [`SCD_ROW_W-1:0] row_reg;
       reg [`SCD_COL_W-1:0] col_reg;
       reg urgent_reg;
-      reg [3:0] age_reg;
+      reg [2:0] age_reg;
       reg hit_reg;
       reg has_pred_reg;
       /* verilator lint_off UNUSEDSIGNAL */  // upper bits unused with small write queues
@@ -307,9 +304,9 @@ module scd_sched_wrq #(
       assign rmw_ok[gi] = (state_reg == ST_RMW) & ~has_pred_reg;
       assign dram[gi] = write_ok[gi] | rmw_ok[gi];
       assign late[gi] = dram[gi] & age_enable & (age_reg >= AGE_LATE);
-      assign age_flat[gi*4+:4] = age_reg;
       assign urgent[gi] = urgent_reg;
       assign in_direction[gi] = write_ok[gi] | ~write_mode;
+      assign reserving[gi] = late[gi] & ~hit_now[gi] & (write_mode ? write_ok[gi] : rmw_ok[gi]);
       assign hit_now[gi] = hit_reg & open;
 
       assign cas_req[gi] = hit_now[gi] & ~inflight & ~reserve_block &
@@ -335,7 +332,7 @@ module scd_sched_wrq #(
         if (!rst_n) begin
           state_reg    <= ST_FREE;
           urgent_reg   <= 1'b0;
-          age_reg      <= 4'd0;
+          age_reg      <= 3'd0;
           has_pred_reg <= 1'b0;
           retained_reg <= 1'b0;
           dm_reg       <= 1'b0;
@@ -343,7 +340,7 @@ module scd_sched_wrq #(
           dm_reg       <= ins_dm;
           state_reg    <= (ins_full | ins_dm) ? ST_PEND : ST_RMW;
           urgent_reg   <= ins_urgent;
-          age_reg      <= 4'd0;
+          age_reg      <= 3'd0;
           has_pred_reg <= match_any;
           retained_reg <= 1'b0;
         end else begin
@@ -363,7 +360,7 @@ module scd_sched_wrq #(
           if (done_state[gi] && window_done) retained_reg <= 1'b1;
           if (issue || write_rollback) retained_reg <= 1'b0;
           if (has_pred_reg && freeing[pred_reg[IDX_W-1:0]]) has_pred_reg <= 1'b0;
-          if (age_tick && (age_reg != AGE_MAX)) age_reg <= age_reg + 4'd1;
+          if (age_tick && (age_reg != AGE_LATE)) age_reg <= age_reg + 3'd1;
         end
       end
 
@@ -571,7 +568,7 @@ module scd_sched_wrq #(
       .BANKS  (BANKS),
       .BANK_W (BANK_W)
   ) u_sum_late_miss (
-      .flag(late & ~hit_now),
+      .flag(reserving),
       .bank(bank_flat),
       .any (bank_late_miss),
       .two (late_miss_two)
@@ -597,23 +594,6 @@ module scd_sched_wrq #(
   assign rmw_any         = |rmw_ok;
   assign rmw_late_any    = |(rmw_ok & late);
   assign live_any        = |live;
-
-  // highest age steps among late writes and late merge reads
-  scd_sched_level #(
-      .ENTRIES(ENTRIES)
-  ) u_write_level (
-      .flag (write_ok),
-      .age  (age_flat),
-      .level(late_level)
-  );
-
-  scd_sched_level #(
-      .ENTRIES(ENTRIES)
-  ) u_rmw_level (
-      .flag (rmw_ok),
-      .age  (age_flat),
-      .level(rmw_late_level)
-  );
 
   genvar gr;
   generate

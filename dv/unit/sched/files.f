@@ -5,7 +5,6 @@ rtl/sched/scd_sched_queue_pick.v
 rtl/sched/scd_sched_first.v
 rtl/sched/scd_sched_pre_pick.v
 rtl/sched/scd_sched_bank_sum.v
-rtl/sched/scd_sched_level.v
 rtl/sched/scd_sched_count.v
 rtl/sched/scd_sched_rdq.v
 rtl/sched/scd_sched_wrq.v
