@@ -88,18 +88,20 @@ module scd_cover_axi (
   // ==========================================================================
   // Reset history
   // ==========================================================================
-  // Counters stand in for $past, which is unreliable at time 0.
-  int reset_clocks = 0;
+  // Counters stand in for $past, which is unreliable at time 0. The first
+  // clock after reset is the second edge with rst_n high, because the edge
+  // that samples rst_n high still sees every ready at its reset value.
+  int high_clocks = 0;
   int busy_clocks = 0;
   bit reset_in_traffic = 0;
 
   always @(posedge clk) begin
-    reset_clocks <= rst_n ? 0 : reset_clocks + 1;
+    high_clocks <= rst_n ? high_clocks + 1 : 0;
     if (rst_n) busy_clocks <= |{awvalid, wvalid, arvalid, rvalid, bvalid} ? busy_clocks + 1 : 0;
-    if (!rst_n && reset_clocks == 0) reset_in_traffic <= busy_clocks > 0;
+    if (!rst_n && high_clocks > 0) reset_in_traffic <= busy_clocks > 0;
   end
 
-  wire first_clock = rst_n && reset_clocks > 0;
+  wire first_clock = rst_n && high_clocks == 1;
 
   // ==========================================================================
   // Burst types and lengths

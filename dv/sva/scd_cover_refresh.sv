@@ -14,11 +14,9 @@ module scd_cover_refresh #(
     input logic [`SCD_PHASES*`SCD_CMD_W-1:0]    slot_cmd,
     input logic [`SCD_PHASES-1:0]               slot_rank,
     input logic                                 sr_req,
-    input logic                                 m_mnt_valid,
-    input logic                                 m_mnt_rank,
-    input logic                                 m_mnt_urgent,
     input logic [RANKS-1:0]                     rank_sr,
-    input logic [RANKS-1:0]                     drift_busy
+    input logic [RANKS-1:0]                     drift_busy,
+    input logic [RANKS-1:0]                     maint_abort
 );
   localparam int PH = `SCD_PHASES;
   localparam int CW = `SCD_CMD_W;
@@ -117,13 +115,14 @@ module scd_cover_refresh #(
   // Refresh
   // ==========================================================================
   cover_ref_postponed_1: cover property (@(posedge clk) disable iff (!rst_n) debt_at_least(2));
+  cover_ref_postponed_4: cover property (@(posedge clk) disable iff (!rst_n) debt_at_least(5));
   cover_ref_postponed_8: cover property (@(posedge clk) disable iff (!rst_n) debt_at_least(9));
   cover_ref_pulled_in: cover property (@(posedge clk) disable iff (!rst_n) pulled_in);
   cover_ref_fine_granularity: cover property (@(posedge clk) disable iff (!rst_n)
                                               ref_now[0] + ref_now[RANKS-1] > 0 && cfg_feat[`SCD_FEAT_FGR] != 0);
   cover_ref_per_rank: cover property (@(posedge clk) disable iff (!rst_n) per_rank);
   cover_ref_urgent_while_held: cover property (@(posedge clk) disable iff (!rst_n)
-                                               m_mnt_valid && m_mnt_urgent && drift_busy[m_mnt_rank]);
+                                               !sr_req && |(maint_abort & drift_busy));
 
   // ==========================================================================
   // Power-down and self-refresh

@@ -5,6 +5,7 @@
   localparam bit [11:0] COV_REG_ERR_LIMIT  = 12'h20C;
   localparam bit [11:0] COV_REG_ERR_STATUS = 12'h214;
   localparam bit [11:0] COV_REG_REPLAYS    = 12'h21C;
+  localparam bit [11:0] COV_REG_DRIFT_CFG1 = 12'h704;
 
   // ==========================================================================
   // DFI update monitor
@@ -34,6 +35,23 @@
         cov_ctrlupd_len = 0;
       end
     end
+  end
+
+  // ==========================================================================
+  // Refresh gap monitor at the DFI, rank 0
+  // ==========================================================================
+  bit     cov_ref_watch;
+  longint cov_ref_last_ck;
+  longint cov_ref_gap_max;
+
+  always @(posedge clk) begin
+    if (cov_ref_watch && rst_n)
+      for (int p = 0; p < 4; p++)
+        if (!dfi_cs_n[p*RANKS] && dfi_cke[p*RANKS] && dfi_act_n[p] && !dfi_ras_n[p] && !dfi_cas_n[p] && dfi_we_n[p]) begin
+          if (cov_ref_last_ck >= 0 && 4 * env.cycle + p - cov_ref_last_ck > cov_ref_gap_max)
+            cov_ref_gap_max = 4 * env.cycle + p - cov_ref_last_ck;
+          cov_ref_last_ck = 4 * env.cycle + p;
+        end
   end
 
   // ==========================================================================
@@ -74,6 +92,26 @@
       env.push(t);
     end
     drain();
+
+    // more write bursts than a port holds, with every B held back
+    begin
+      int accepted;
+      env.max_open      = 40;
+      env.bready_pct[3] = 0;
+      for (int k = 0; k < 40; k++) begin
+        t = env.make_write(3, 7, base + 40'h3_0000 + 64 * k, 1);
+        env.push(t);
+      end
+      accepted = 0;
+      repeat (1500) begin
+        @(posedge clk);
+        if (awvalid[3] && awready[3]) accepted++;
+      end
+      if (accepted > 32) env.error($sformatf("port 3 took %0d write bursts with no B sent, it holds 32", accepted));
+      env.bready_pct[3] = 100;
+      drain();
+      env.max_open = 32;
+    end
 
     // exclusive accesses are performed as normal ones and answered OKAY
     for (int p = 0; p < 4; p++) begin
@@ -330,6 +368,78 @@
     err_report();
   endtask
 
+  // ==========================================================================
+  // Test: urgent refresh during drift measurements
+  // ==========================================================================
+  // A short tREFI and the longest measurement (RANGE 15, 15 samples) make
+  // every measurement outlast the two tREFI of postponement it starts with.
+  task automatic test_cover_drift_urgent();
+    bit [31:0] v;
+    longint ref0;
+    require_build(env.cfg.build_drift, "DRIFT_EN=1");
+    env.watchdog = 400000;
+    env.cfg.trefi = 2400;
+    bring_up_drift(4, 1);
+    u_apb.write(COV_REG_DRIFT_CFG1, {4'd15, 8'd4, 8'h40, 8'h55});
+    u_apb.write(DRIFT_CFG, {16'd4, 4'h0, 4'd15, 4'h0, 3'd1, 1'b1});
+
+    ref0 = dram.n_ref;
+    wait_clocks(12 * env.cfg.trefi / 4);
+    u_apb.read(DRIFT_STATUS, v);
+    env.note($sformatf("DRIFT_STATUS 0x%08h, %0d REF in 12 tREFI", v, dram.n_ref - ref0));
+    if (v[15:8] == 0) env.error("no drift measurement was stopped although none fits in two tREFI");
+    if (dram.n_ref - ref0 < 10) env.error($sformatf("%0d REF in 12 tREFI while drift measured", dram.n_ref - ref0));
+
+    env.last_progress = env.cycle;
+    run_random(60, 50, 3, 0, 0, 10);
+    drain();
+    u_apb.write(DRIFT_CFG, 32'h0);
+  endtask
+
+  // ==========================================================================
+  // Test: refreshes postponed under a queue that never empties
+  // ==========================================================================
+  task automatic test_cover_refresh_postpone();
+    env.cfg.enable_build_features();
+    env.watchdog = 300000;
+    bring_up();
+    full_backpressure_off();
+    cov_ref_last_ck = -1;
+    cov_ref_gap_max = 0;
+    cov_ref_watch   = 1;
+    gen_stop = 0;
+    fork
+      begin
+        while (!gen_stop) begin
+          for (int p = 0; p < 4; p++)
+            while (env.rd_q[p].size() + env.wr_q[p].size() < 16) begin
+              scd_tb_txn t;
+              bit [39:0] a;
+              int top;
+              top = 6 + env.cfg.map_pos[`SCD_MAP_FIELD_RANK];
+              a = {6'h0, 28'($urandom), 6'h0} & ((40'h1 << top) - 1);
+              if (env.coin(67)) t = env.make_read(p, env.rnd(0, 7), a, env.rnd(0, 3) * 2 + 1);
+              else begin
+                t = env.make_write(p, env.rnd(0, 7), a, 1);
+                if (!lines_free(t)) continue;
+              end
+              fit_page(t);
+              env.push(t);
+            end
+          @(posedge clk);
+        end
+      end
+    join_none
+    wait_clocks(12 * env.cfg.trefi / 4);
+    gen_stop = 1;
+    drain();
+    cov_ref_watch = 0;
+    env.note($sformatf("longest REF gap on rank 0 under load: %0d CK, %0.2f tREFI with REF2.POSTPONE %0d",
+                       cov_ref_gap_max, real'(cov_ref_gap_max) / env.cfg.trefi, env.cfg.postpone));
+    if (cov_ref_gap_max > (env.cfg.postpone + 1) * env.cfg.trefi + env.cfg.trefi / 2)
+      env.error($sformatf("REF gap of %0d CK, more than POSTPONE + 1 tREFI", cov_ref_gap_max));
+  endtask
+
   `SCD_TB_TEST(cover_axi_bursts,      test_cover_axi_bursts())
   `SCD_TB_TEST(cover_refresh_pullin,  test_cover_refresh_pullin())
   `SCD_TB_TEST(cover_sr_idle,         test_cover_sr_idle())
@@ -338,3 +448,5 @@
   `SCD_TB_TEST(cover_sched_age,       test_cover_sched_age())
   `SCD_TB_TEST(cover_alert_drift,     test_cover_alert_drift())
   `SCD_TB_TEST(cover_alert_train,     test_cover_alert_train())
+  `SCD_TB_TEST(cover_drift_urgent,    test_cover_drift_urgent())
+  `SCD_TB_TEST(cover_refresh_postpone, test_cover_refresh_postpone())
