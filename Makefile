@@ -43,7 +43,7 @@ mutants:
 formal:
 	@bash dv/formal/run.sh
 
-# Line and branch coverage of the RTL over the unit and default-build tests
+# Line, branch and cover point figures merged from the data of make test
 coverage:
 	@bash dv/scripts/coverage.sh
 

@@ -10,17 +10,18 @@ out=$(realpath -m "../../${BUILD:-build}/formal")
 mkdir -p "$out"
 command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
 
-# every task in parallel
+# every task, JOBS at a time
 names=()
 for file in *.sby; do
   proof=${file%.sby}
   for task in $(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$file"); do
     name=${proof}_$task
     names+=("$name")
-    sby -f -d "$out/$name" "$file" "$task" >"$out/$name.log" 2>&1 &
+    echo "$file $task $name"
   done
-done
-wait
+done >"$out/tasks.txt"
+export out
+xargs -P "${JOBS:-$(nproc)}" -L 1 bash -c 'sby -f -d "$out/$3" "$1" "$2" >"$out/$3.log" 2>&1' _ <"$out/tasks.txt"
 
 fail=0
 for name in "${names[@]}"; do

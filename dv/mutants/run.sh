@@ -21,7 +21,8 @@ run_one() {
     return
   fi
   if grep -q "^equivalent:$id " dv/known_issues.txt 2>/dev/null; then
-    if BUILD=$build JOBS=2 bash dv/mutants/equiv.sh "$id" >/dev/null 2>&1; then
+    local TIMEFORMAT="$id equiv %R %U %S"
+    if { time BUILD=$build JOBS=2 bash dv/mutants/equiv.sh "$id" >/dev/null 2>&1; } 2>>"$times"; then
       echo "EQUIVALENT $id $file:$line"
     else
       echo "NOTPROVED $id $file:$line"
@@ -37,12 +38,15 @@ run_one() {
     return
   fi
   local unit=${test#unit/}
-  if ! (cd "$copy" && verilator "${vflags[@]}" "${vmake[@]}" -f "dv/unit/$unit/files.f" \
-    --top-module "tb_$unit" -Mdir obj -o sim >build.log 2>&1); then
+  vmake_for "$test"
+  local TIMEFORMAT="$id build %R %U %S"
+  if ! { time (cd "$copy" && verilator "${vflags[@]}" "${vmake[@]}" -f "dv/unit/$unit/files.f" \
+    --top-module "tb_$unit" -Mdir obj -o sim >build.log 2>&1); } 2>>"$times"; then
     echo "NOBUILD $id $file:$line"
     return
   fi
-  if (cd "$copy" && timeout 600 obj/sim "${run_flags[@]}" +seed=1 >run.log 2>&1) &&
+  TIMEFORMAT="$id run %R %U %S"
+  if { time (cd "$copy" && timeout 600 obj/sim "${run_flags[@]}" +seed=1 >run.log 2>&1); } 2>>"$times" &&
     grep -q "^TEST .* PASS" "$copy/run.log"; then
     echo "SURVIVED $id $file:$line $test"
   else
@@ -51,18 +55,25 @@ run_one() {
   rm -rf "$copy/obj"
 }
 export -f run_one
+# The first mutant of every unit goes first, so that the later copies of a
+# unit find its unchanged objects in the compiler cache.
 rows=$build/rows.tsv
-grep -v '^#' "$table" | tail -n +2 >"$rows"
+grep -v '^#' "$table" | tail -n +2 |
+  awk -F '\t' '{ print seen[$6]++ "\t" NR "\t" $0 }' | sort -n -k1,1 -k2,2 | cut -f 3- >"$rows"
 if [ $# -gt 0 ]; then
   grep -P "^($(IFS='|'; echo "$*"))\t" "$rows" >"$rows.pick"
   mv "$rows.pick" "$rows"
   [ "$(wc -l <"$rows")" -eq $# ] || { echo "run.sh: not every id is in $table"; exit 1; }
 fi
-export build rows
+times=$build/times.txt
+: >"$times"
+export build rows times
 
 seq 1 "$(wc -l <"$rows")" |
   xargs -P "$(((jobs + 1) / 2))" -I{} bash -c 'source dv/scripts/vflags.sh; run_one {}' |
   sort | tee "$build/results.txt"
+
+awk '{ cpu[$2] += $4 + $5 } END { for (kind in cpu) printf "time %s: %.0f s of CPU\n", kind, cpu[kind] }' "$times"
 
 killed=$(grep -c '^KILLED' "$build/results.txt")
 survived=$(grep -c '^SURVIVED' "$build/results.txt")

@@ -1,86 +1,119 @@
 #!/usr/bin/env bash
 # ============================================================================
-# coverage.sh : line and branch coverage of the RTL over the test suite
+# coverage.sh : line, branch and cover point report of make test
 # ============================================================================
-# Builds every unit testbench and the default top-level build with Verilator
-# line coverage, runs the test lists, and reports the RTL's covered share.
+# make test builds every simulator with coverage and leaves one data file per
+# run in $BUILD/coverage/data. This script only merges them, so it must run
+# after make test in the same build folder.
 set -uo pipefail
-build=${BUILD:-build}/coverage
-jobs=${JOBS:-$(nproc)}
-source dv/scripts/vflags.sh
-mkdir -p "$build/data"
+build=${BUILD:-build}
+data=$build/coverage/data
+jobs_list=$build/logs/jobs.txt
+known=dv/known_issues.txt
+line_goal=90
+branch_goal=90
 command -v verilator_coverage >/dev/null || { echo "coverage: verilator_coverage is missing"; exit 1; }
 
-# builds
-{
-  for f in dv/unit/*/files.f; do
-    unit=$(basename "$(dirname "$f")")
-    echo "unit_$unit -f $f --top-module tb_$unit"
-  done
-  echo "top_default -f rtl/scd_default.f -f dv/tb/files.f --top-module scd_tb"
-} >"$build/builds.txt"
-sort -r "$build/builds.txt" | xargs -P $(((jobs + 1) / 2)) -L 1 bash -c '
-  source dv/scripts/vflags.sh
-  name=$1; shift
-  verilator "${vflags[@]}" "${vmake[@]}" --coverage-line "$@" -Mdir '"$build"'/$name -o sim \
-    >'"$build"'/$name.log 2>&1 || echo "FAIL build $name"' _ | tee "$build/build_failures.txt"
+# Every run of make test must have left its data
+[ -s "$jobs_list" ] || { echo "coverage: $jobs_list is missing, run make test first"; exit 1; }
+missing=0
+while read -r name _ log _; do
+  file=$data/$(basename "$log" .log).dat
+  if [ ! -s "$file" ]; then
+    echo "coverage: no data from $name ($file)"
+    missing=$((missing + 1))
+  fi
+done <"$jobs_list"
+[ "$missing" -eq 0 ] || { echo "coverage: $missing runs left no data, so no figure is reported"; exit 1; }
 
-# runs: every unit test and every default-build top-level test
-{
-  for f in dv/unit/*/files.f; do
-    unit=$(basename "$(dirname "$f")")
-    echo "unit_$unit unit_$unit +seed=1"
-  done
-  grep -v '^#' dv/tests/cases/top_tests.txt | while read -r test builds seed; do
-    case ",$builds," in *",default,"*) echo "top_default top_$test +test=$test +seed=$seed" ;; esac
-  done
-} >"$build/runs.txt"
-xargs -P "$jobs" -L 1 bash -c '
-  source dv/scripts/vflags.sh
-  sim=$1; name=$2; shift 2
-  [ -x '"$build"'/$sim/sim ] || { echo "FAIL run $name (no simulator)"; exit 0; }
-  timeout 1800 '"$build"'/$sim/sim "${run_flags[@]}" "$@" +verilator+coverage+file+'"$build"'/data/$name.dat \
-    >'"$build"'/$name.run.log 2>&1 || echo "NOTE run $name did not pass; its coverage is counted"' _ <"$build/runs.txt"
+# Merge
+verilator_coverage -write "$build/coverage/merged.dat" "$data"/*.dat ||
+  { echo "coverage: merge failed"; exit 1; }
+verilator_coverage -write-info "$build/coverage/coverage.info" "$build/coverage/merged.dat" >/dev/null ||
+  { echo "coverage: lcov export failed"; exit 1; }
 
-# a testbench that did not build leaves its share unmeasured
-if [ -s "$build/build_failures.txt" ]; then
-  echo "coverage: a build failed, so no figure is reported"
-  exit 1
-fi
+# Report: RTL lines and branches, and every cover point
+python3 - "$build/coverage/merged.dat" "$known" "$line_goal" "$branch_goal" <<'PY'
+import collections, re, sys
 
-# report: RTL files only
-verilator_coverage --write-info "$build/coverage.info" "$build"/data/*.dat >/dev/null || {
-  echo "coverage: merge failed"; exit 1; }
-python3 - "$build/coverage.info" <<'PY'
-import sys, collections
-lines = collections.defaultdict(dict)
-branches = collections.defaultdict(dict)
-name = None
-for row in open(sys.argv[1]):
-    row = row.strip()
-    if row.startswith('SF:'):
-        name = row[3:]
-    elif row.startswith('DA:') and name:
-        line, hits = row[3:].split(',')[:2]
-        lines[name][line] = max(lines[name].get(line, 0), int(hits))
-    elif row.startswith('BRDA:') and name:
-        line, block, branch, hits = row[5:].split(',')
-        key = (line, block, branch)
-        hits = 0 if hits == '-' else int(hits)
-        branches[name][key] = max(branches[name].get(key, 0), hits)
-total = [0, 0, 0, 0]
-print('%-44s %14s %14s' % ('file', 'lines', 'branches'))
-for f in sorted(lines):
-    rel = f[f.find('rtl/'):] if 'rtl/' in f else None
-    if rel is None:
+merged, known, line_goal, branch_goal = sys.argv[1], sys.argv[2], float(sys.argv[3]), float(sys.argv[4])
+lines = collections.defaultdict(int)
+branches = collections.defaultdict(int)
+covers = collections.defaultdict(int)
+for row in open(merged):
+    match = re.match(r"C '(.*)' (\d+)$", row.rstrip('\n'))
+    if not match:
         continue
-    l = lines[f]; b = branches.get(f, {})
-    lc = sum(1 for h in l.values() if h); bc = sum(1 for h in b.values() if h)
-    total[0] += lc; total[1] += len(l); total[2] += bc; total[3] += len(b)
-    print('%-44s %6d/%-6d %6d/%-6d' % (rel, lc, len(l), bc, len(b)))
-if total[1] == 0:
-    print('coverage: no RTL line found'); sys.exit(1)
-print('COVERAGE lines %.1f%% (%d/%d), branches %.1f%% (%d/%d)' % (
-    100.0 * total[0] / total[1], total[0], total[1],
-    100.0 * total[2] / max(total[3], 1), total[2], total[3]))
+    point = dict(field.split('\x02', 1) for field in match.group(1).split('\x01') if '\x02' in field)
+    hits = int(match.group(2))
+    name, kind = point.get('f', ''), point.get('t', '')
+
+    # cover points, merged over instances and builds
+    if kind == 'user':
+        label = point.get('o', 'cover')
+        if label == 'cover':
+            label = '%s_%s' % (re.sub(r'\.s?v$', '', name.split('/')[-1]), point.get('l'))
+        covers[(label, name, point.get('l'))] += hits
+        continue
+
+    # RTL only; everything else is waived in dv/coverage_waivers.txt
+    if not name.startswith('rtl/') or kind not in ('line', 'branch'):
+        continue
+    span = []
+    for part in point.get('S', point.get('l', '')).split(','):
+        first, _, last = part.partition('-')
+        if first.isdigit():
+            span.extend(range(int(first), int(last or first) + 1))
+    for number in span:
+        lines[(name, number)] += hits
+    if kind == 'branch':
+        branches[(name, point.get('l'), point.get('n'), point.get('o'))] += hits
+
+# per file
+files = sorted({key[0] for key in lines})
+print('%-44s %15s %15s' % ('file', 'lines', 'branches'))
+for name in files:
+    line_points = [hits for key, hits in lines.items() if key[0] == name]
+    branch_points = [hits for key, hits in branches.items() if key[0] == name]
+    print('%-44s %7d/%-7d %7d/%-7d' % (name, sum(1 for h in line_points if h), len(line_points),
+                                        sum(1 for h in branch_points if h), len(branch_points)))
+
+line_hit = sum(1 for h in lines.values() if h)
+branch_hit = sum(1 for h in branches.values() if h)
+if not lines or not branches:
+    print('coverage: no RTL line or branch found')
+    sys.exit(1)
+line_pct = 100.0 * line_hit / len(lines)
+branch_pct = 100.0 * branch_hit / len(branches)
+
+# cover points: one that was never hit needs a check:cover_<name> line
+listed = set()
+for row in open(known):
+    match = re.match(r'check:cover_(\S+)\s', row)
+    if match:
+        listed.add(match.group(1))
+cover_fail = 0
+for (label, name, number), hits in sorted(covers.items()):
+    if hits:
+        verdict = 'HIT'
+    elif re.sub(r'^cover_', '', label) in listed:
+        verdict = 'KNOWN'
+    else:
+        verdict = 'MISSED'
+        cover_fail += 1
+    print('COVER %-6s %-40s %10d  %s:%s' % (verdict, label, hits, name, number))
+
+print('COVERAGE lines %.1f%% (%d/%d), branches %.1f%% (%d/%d), cover points %d/%d hit' % (
+    line_pct, line_hit, len(lines), branch_pct, branch_hit, len(branches),
+    sum(1 for h in covers.values() if h), len(covers)))
+ok = True
+if line_pct < line_goal:
+    print('coverage: lines below %.0f%%' % line_goal); ok = False
+if branch_pct < branch_goal:
+    print('coverage: branches below %.0f%%' % branch_goal); ok = False
+if not covers:
+    print('coverage: no cover point found'); ok = False
+if cover_fail:
+    print('coverage: %d cover points never hit and not listed in %s' % (cover_fail, known)); ok = False
+sys.exit(0 if ok else 1)
 PY

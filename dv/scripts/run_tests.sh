@@ -15,14 +15,19 @@ source dv/scripts/vflags.sh
 
 mkdir -p "$build/logs"
 results=$build/logs/results.txt
+times=$build/logs/times.txt
 : >"$results"
+: >"$times"
 
 # Build one simulator; a build error is a failed test
 build_sim() {
   local name=$1 dir=$2
   shift 2
   mkdir -p "$dir"
-  if ! verilator "${vflags[@]}" "${vmake[@]}" "$@" -Mdir "$dir" -o sim >"$dir/build.log" 2>&1; then
+  vmake_for "$name"
+  local TIMEFORMAT="$name build %R %U %S"
+  if ! { time verilator "${vflags[@]}" "${vmake[@]}" "${vcover[@]}" "$cover_vlt" "$@" -Mdir "$dir" -o sim \
+    >"$dir/build.log" 2>&1; } 2>>"$times"; then
     echo "FAIL $name (build error, see $dir/build.log)" >>"$results"
   fi
 }
@@ -34,7 +39,9 @@ run_sim() {
   if [ ! -x "$sim" ]; then
     return
   fi
-  timeout 900 "$sim" "${run_flags[@]}" "$@" >"$log" 2>&1
+  local TIMEFORMAT="$name run %R %U %S"
+  local data=$cover_data/$(basename "$log" .log).dat
+  { time timeout 900 "$sim" "${run_flags[@]}" "$@" +verilator+coverage+file+"$data" >"$log" 2>&1; } 2>>"$times"
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^TEST .* PASS" "$log" && ! grep -q "FAIL" "$log"; then
     echo "PASS $name" >>"$results"
@@ -43,7 +50,18 @@ run_sim() {
   fi
 }
 export -f build_sim run_sim
-export results
+export results times
+
+# Coverage data of every run, merged by make coverage
+cover_vlt=$build/coverage/waivers.vlt
+cover_data=$build/coverage/data
+rm -rf "$cover_data"
+mkdir -p "$cover_data"
+if ! bash dv/scripts/waivers.sh "$cover_vlt"; then
+  echo "FAIL coverage waivers (see dv/coverage_waivers.txt)"
+  exit 1
+fi
+export cover_vlt cover_data
 
 # Build list: name, folder, verilator arguments
 builds=$build/logs/builds.txt
@@ -60,14 +78,17 @@ if [ "$scope" = all ] || [ "$scope" = unit ]; then
 fi
 if [ "$scope" = all ] || [ "$scope" = top ]; then
   for b in default minimal; do
-    dir=$build/top/$b
-    echo "top/$b $dir -f rtl/scd_$b.f -f dv/tb/files.f --top-module scd_tb" >>"$builds"
-    grep -v '^#' "$top_list" | while read -r test builds_of seed; do
-      [ -z "$test" ] && continue
-      case ",$builds_of," in *",$b,"*) ;; *) continue ;; esac
-      echo "top/$b/$test $dir/sim $build/logs/top_${b}_$test.log +test=$test +seed=$seed"
-    done >>"$jobs_list"
+    echo "top/$b $build/top/$b -f rtl/scd_$b.f -f dv/tb/files.f --top-module scd_tb" >>"$builds"
   done
+
+  # Runs in list order, which puts the longest first
+  grep -v '^#' "$top_list" | while read -r test builds_of seed; do
+    [ -z "$test" ] && continue
+    for b in default minimal; do
+      case ",$builds_of," in *",$b,"*) ;; *) continue ;; esac
+      echo "top/$b/$test $build/top/$b/sim $build/logs/top_${b}_$test.log +test=$test +seed=$seed"
+    done
+  done >>"$jobs_list"
 fi
 
 # Build everything in parallel, the slow top-level builds first. Each build
@@ -78,6 +99,9 @@ sort "$builds" | xargs -P "$build_jobs" -L 1 bash -c \
 
 # Run everything in parallel; a simulator that did not build was reported
 xargs -P "$jobs" -L 1 bash -c 'source dv/scripts/vflags.sh; run_sim "$@"' _ <"$jobs_list"
+
+# CPU time of the builds and the runs
+awk '{ cpu[$2] += $4 + $5 } END { for (kind in cpu) printf "time %s: %.0f s of CPU\n", kind, cpu[kind] }' "$times"
 
 # Targets printed by the tests
 grep -h "^TARGET" "$build"/logs/*.log 2>/dev/null | sort -u

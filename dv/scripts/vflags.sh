@@ -8,10 +8,25 @@ vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/common
   --x-assign unique --x-initial unique --output-split 5000 --output-split-cfuncs 500 -j 2)
 run_flags=(+verilator+rand+reset+2 +verilator+seed+1)
 
-# C++ optimization of the generated model
+# C++ optimization of the generated model, chosen per build by vmake_for.
+# Most unit tests run for a few seconds, so their builds skip optimization.
+# The top level, tb_bank and tb_scrub run long enough to repay it. The
+# Verilator runtime keeps one level, so that every build shares its cached
+# objects.
 vmake=(-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1")
 
-# Compiler cache: mutants and tests of one unit share most object files
+vmake_for() {
+  case $1 in
+    top/* | unit/bank | unit/scrub) vmake=(-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1") ;;
+    *) vmake=(-MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O1") ;;
+  esac
+}
+
+# Coverage of the test builds: lines, branches and the checkers' cover
+# points. The mutant builds go without it.
+vcover=(--coverage-line --coverage-user)
+
+# Compiler cache: the mutant copies of one unit share most object files
 if command -v ccache >/dev/null; then
   case ${BUILD:-build} in
     /*) export CCACHE_DIR=${CCACHE_DIR:-${BUILD}/ccache} ;;

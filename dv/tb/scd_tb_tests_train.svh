@@ -420,7 +420,9 @@
     eye.data_samples = 0;
     eye.data_misses  = 0;
     random_backpressure(60, 100);
-    run_random(1500, 60, 7, 0, 0, 10);
+    // 1,000 requests a port last about 15 drift steps, which takes every lane
+    // through both turning points of the ramp (after 4 and 12 steps).
+    run_random(1000, 60, 7, 0, 0, 10);
     drain();
     full_backpressure_off();
     settle(64);
