@@ -84,9 +84,12 @@ grep -q "^output " "$work/ports.txt" || fail "no output port found in $netlist"
   echo "endmodule"
 } > "$work/scd_xreset_tb.v"
 
-# Cell and RAM macro models of the platform
+# Cell models of the platform and RAM macro models
+# The register file models are the project's own, because the platform's
+# do not compile.
 models=("$platform"/verilog/stdcell/asap7sc7p5t_*.v)
-for model in "$platform"/verilog/fakeram7_*.sv "$platform"/verilog/fakeram7_*.v "$platform"/verilog/fakeregfile_*.v; do
+grep -q "fakeregfile_" "$netlist" && models+=("$(dirname "$0")/scd_asap7_macro_sim.v")
+for model in "$platform"/verilog/fakeram7_*.sv "$platform"/verilog/fakeram7_*.v; do
   name=$(basename "${model%.*}")
   grep -q "\b$name\b" "$netlist" && models+=("$model")
 done
