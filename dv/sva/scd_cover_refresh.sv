@@ -9,11 +9,13 @@ module scd_cover_refresh #(
     input logic                                 clk,
     input logic                                 rst_n,
     input logic [`SCD_CFG_TIM_W-1:0]            cfg_tim,
+    input logic [`SCD_CFG_REF_W-1:0]            cfg_ref,
     input logic [`SCD_FEAT_W-1:0]               cfg_feat,
     input logic [`SCD_PHASES-1:0]               slot_valid,
     input logic [`SCD_PHASES*`SCD_CMD_W-1:0]    slot_cmd,
     input logic [`SCD_PHASES-1:0]               slot_rank,
     input logic                                 sr_req,
+    input logic [RANKS-1:0]                     rank_pending,
     input logic [RANKS-1:0]                     rank_sr,
     input logic [RANKS-1:0]                     drift_busy,
     input logic [RANKS-1:0]                     maint_abort
@@ -52,7 +54,9 @@ module scd_cover_refresh #(
   // ==========================================================================
   // The debt counts tREFI intervals from the first REF of a rank against
   // the REFs placed since, so an on-time REF is placed at a debt of 1 and a
-  // REF postponed k times at k + 1. Self-refresh restarts the count.
+  // REF postponed k times at k + 1. Self-refresh restarts the count. The
+  // estimate drifts when a refresh is delayed by training or recovery, so a
+  // pull-in is only counted on an idle rank with REF2.PULLIN set.
   int     interval;
   bit     started [RANKS];
   int     debt    [RANKS];
@@ -105,7 +109,9 @@ module scd_cover_refresh #(
     pulled_in = 0;
     per_rank  = 0;
     for (int r = 0; r < RANKS; r++) begin
-      if (started[r] && ref_now[r] > 0 && debt[r] <= 0 && interval - phase[r] > interval / 4) pulled_in = 1;
+      if (started[r] && ref_now[r] > 0 && debt[r] <= 0 && interval - phase[r] > interval / 4 &&
+          !rank_pending[r] && cfg_ref[`SCD_REF_PULLIN] != 0)
+        pulled_in = 1;
       for (int o = 0; o < RANKS; o++)
         if (o != r && ref_now[r] > 0 && now - cas_time[o] <= 16) per_rank = 1;
     end

@@ -147,7 +147,9 @@
       env.error($sformatf("%0d REF in %0d idle tREFI, expected %0d to %0d", dram.n_ref - n0, intervals,
                           intervals - 1, intervals + env.cfg.pullin + 1));
 
-    // the pulled-in credit is spent under traffic
+    // the pulled-in credit is spent under traffic, and the progress
+    // watchdog starts here because nothing was open during the idle window
+    env.last_progress = env.cycle;
     random_backpressure(50, 100);
     run_random(150, 50, 7, 0, 0, 10);
     drain();
