@@ -149,7 +149,7 @@ module scd_axi_formal #(
   );
 
   // ==========================================================================
-  // Master: held requests, two IDs, short bursts in the lowest 8 KB
+  // Master: held requests, two IDs, short bursts in the lowest 256 bytes
   // ==========================================================================
   logic aw_hold_reg;
   logic ar_hold_reg;

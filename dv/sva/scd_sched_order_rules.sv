@@ -171,7 +171,7 @@ module scd_sched_order_rules #(
   logic [NW-1:0][    NW-1:0] wr_prior;
 
   // ==========================================================================
-  // Rollback selection, following the rollback table of the unit interfaces
+  // Rollback selection, as in Unit Interfaces, section 12
   // ==========================================================================
   logic [NR-1:0]             rd_back;
   logic [NR-1:0]             rd_fail_now;
