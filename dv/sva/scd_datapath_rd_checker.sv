@@ -6,6 +6,7 @@ module scd_datapath_rd_checker (
     input logic rst_n,
     input logic rel_valid,
     input logic word_busy,
+    input logic rel_busy,
     input logic dram_load,
     input logic fwd_load,
     input logic fwd_go,
@@ -34,14 +35,17 @@ module scd_datapath_rd_checker (
   a_dram_first :
   assert property (@(posedge clk) disable iff (!rst_n) dram_load |-> !fwd_load);
 
-  // The output data is steered by word_busy, which covers every release
+  // The output data is steered by rel_busy, which covers every release
   a_release_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> word_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> rel_busy);
+
+  a_busy_within_word :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_busy |-> word_busy);
 
   // A forward leaves the hold register once no line can be released
   a_hold_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (hold_valid_reg && !word_busy) |-> fwd_load);
+      (hold_valid_reg && !rel_busy) |-> fwd_load);
 
   // Failed reads are queued, one per clock
   a_fail_no_overflow :

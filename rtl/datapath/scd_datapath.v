@@ -151,6 +151,7 @@ module scd_datapath #(
   wire [     `SCD_BURST_W-1:0] rel_data;
   wire [`SCD_BURST_MASK_W-1:0] rel_dbi_n;
   wire                         word_busy;
+  wire                         rel_busy;
 
   // Failed read lookup
   wire [       `SCD_IDX_W-1:0] fail_info_entry;
@@ -244,6 +245,7 @@ module scd_datapath #(
       .rel_data         (rel_data),
       .rel_dbi_n        (rel_dbi_n),
       .word_busy        (word_busy),
+      .rel_busy         (rel_busy),
       .fwd_info_entry   (fwd_info_entry),
       .fail_info_entry  (fail_info_entry),
       .fwd_info_port    (fwd_info_port),
@@ -280,6 +282,7 @@ module scd_datapath #(
       .rel_data         (rel_data),
       .rel_dbi_n        (rel_dbi_n),
       .word_busy        (word_busy),
+      .rel_busy         (rel_busy),
       .rd_fail_valid    (rd_fail_valid),
       .rd_fail_tag      (rd_fail_tag),
       .fail_info_entry  (fail_info_entry),

@@ -25,6 +25,7 @@ module scd_datapath_rd #(
     input wire [     `SCD_BURST_W-1:0] rel_data,
     input wire [`SCD_BURST_MASK_W-1:0] rel_dbi_n,
     input wire                         word_busy,
+    input wire                         rel_busy,
 
     // Failed reads from the scheduler
     input  wire                       rd_fail_valid,
@@ -146,9 +147,10 @@ module scd_datapath_rd #(
   // Forward staging
   // ==========================================================================
   // A forward whose buffer data lands in a clock in which a DRAM line may be
-  // released (word_busy) parks in the hold register. DRAM lines are never
-  // delayed. word_busy is known before the word walk decides rel_valid, so it
-  // steers the output register data in place of dram_load.
+  // released (rel_busy) parks in the hold register. DRAM lines are never
+  // delayed. rel_busy is known before the word walk decides rel_valid, so it
+  // steers the output register data in place of dram_load. fwd_space uses
+  // the wider word_busy, which does not wait for the parity window compare.
   reg                        fwd_data_valid_reg;
   reg  [     `SCD_IDX_W-1:0] fwd_entry_reg;
   reg                        hold_valid_reg;
@@ -160,8 +162,8 @@ module scd_datapath_rd #(
 
   wire                       dram_load = rel_valid && (rel_kind != KIND_NONE) &&
                                          (rel_kind != KIND_MAINT);
-  wire                       fwd_load = !word_busy && (hold_valid_reg || fwd_data_valid_reg);
-  wire                       hold_load = word_busy && fwd_data_valid_reg;
+  wire                       fwd_load = !rel_busy && (hold_valid_reg || fwd_data_valid_reg);
+  wire                       hold_load = rel_busy && fwd_data_valid_reg;
 
   assign fwd_space      = !hold_valid_reg && !(fwd_data_valid_reg && word_busy);
   assign fwd_info_entry = fwd_entry_reg;
@@ -172,7 +174,7 @@ module scd_datapath_rd #(
       hold_valid_reg     <= 1'b0;
     end else begin
       fwd_data_valid_reg <= fwd_go;
-      hold_valid_reg     <= word_busy && (hold_valid_reg || fwd_data_valid_reg);
+      hold_valid_reg     <= rel_busy && (hold_valid_reg || fwd_data_valid_reg);
     end
   end
 
@@ -197,7 +199,7 @@ module scd_datapath_rd #(
   wire                  fail_m_valid;
   wire                  fail_s_ready;
   wire [`SCD_TAG_W-1:0] fail_tag;
-  wire                  fail_load = fail_m_valid && !word_busy && !fwd_load;
+  wire                  fail_load = fail_m_valid && !rel_busy && !fwd_load;
   /* verilator lint_off UNUSEDSIGNAL */  // for the checker
   wire                  fail_overflow = rd_fail_valid && !fail_s_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -276,7 +278,7 @@ module scd_datapath_rd #(
   end
 
   always @(posedge clk) begin
-    if (word_busy) begin
+    if (rel_busy) begin
       out_entry_reg <= rel_entry;
       out_addr_reg  <= rel_addr;
       out_ce_reg    <= fix_ce;
@@ -322,7 +324,7 @@ module scd_datapath_rd #(
   // Raw data is loaded for any line that may be released and is read only
   // with mrd_valid.
   always @(posedge clk) begin
-    if (word_busy && (rel_kind == KIND_MAINT)) begin
+    if (rel_busy && (rel_kind == KIND_MAINT)) begin
       mrd_src   <= rel_src;
       mrd_data  <= rel_data;
       mrd_dbi_n <= rel_dbi_n;

@@ -57,6 +57,7 @@ module scd_datapath_tag #(
     output wire [     `SCD_BURST_W-1:0] rel_data,
     output wire [`SCD_BURST_MASK_W-1:0] rel_dbi_n,
     output wire                         word_busy,
+    output wire                         rel_busy,
 
     // Information lookups, combinational
     /* verilator lint_off UNUSEDSIGNAL */  // upper index bits are unused in small builds
@@ -613,6 +614,10 @@ module scd_datapath_tag #(
   assign rel_data  = rel_exists ? queue_m_data[0+:WORDS*DATA_W] : line_data;
   assign rel_dbi_n = rel_exists ? queue_m_data[WORDS*DATA_W+:WORDS*MASK_W] : line_dbi_n;
   assign word_busy = (s_rword_valid != {PHASES{1'b0}}) || rel_exists;
+
+  // A release is possible, ahead of the walk
+  assign rel_busy = rel_ready && (rel_exists ? rec_line_reg[rel_index] :
+                                              (s_rword_valid != {PHASES{1'b0}}));
 
   // ==========================================================================
   // Record update
