@@ -10,14 +10,15 @@ run_flags=(+verilator+rand+reset+2 +verilator+seed+1)
 
 # C++ optimization of the generated model, chosen per build by vmake_for.
 # Most unit tests run for a few seconds, so their builds skip optimization.
-# The top level, tb_bank and tb_scrub run long enough to repay it. The
-# Verilator runtime keeps one level, so that every build shares its cached
-# objects.
+# The top level and tb_bank, tb_scrub, tb_drift and tb_train run long
+# enough to repay it; with coverage at -O0, tb_drift took 137 CPU-s and
+# tb_train 110 CPU-s against 8 and 7 at -O1. The Verilator runtime keeps
+# one level, so that every build shares its cached objects.
 vmake=(-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1")
 
 vmake_for() {
   case $1 in
-    top/* | unit/bank | unit/scrub) vmake=(-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1") ;;
+    top/* | unit/bank | unit/scrub | unit/drift | unit/train) vmake=(-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1") ;;
     *) vmake=(-MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O1") ;;
   esac
 }
