@@ -209,7 +209,6 @@ module scd_sched_formal #(
       .err_rd_hold   (1'b0),
       .cfg_err       (cfg_err),
       .rb_valid      (1'b0),
-      .rb_rd_en      (1'b0),
       .rb_rd_all     (1'b0),
       .rb_rd_since   ('0),
       .rb_rd_count   (1'b0),

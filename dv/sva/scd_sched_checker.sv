@@ -54,7 +54,6 @@ module scd_sched_checker #(
     input logic                  err_freeze,
     input logic                  err_rd_hold,
     input logic                  rb_valid,
-    input logic                  rb_rd_en,
     input logic                  rb_rd_all,
     input logic [`SCD_TIME_W-1:0] rb_rd_since,
     input logic                  rb_rd_count,
@@ -109,7 +108,7 @@ module scd_sched_checker #(
              slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_RDA))
           rd_stamp[slot_tag[p*`SCD_TAG_W+:`SCD_IDX_W]] <= err_now;
       end
-      if (rb_valid && rb_rd_en) begin
+      if (rb_valid) begin
         for (int r = 0; r < RD_ENTRIES; r++) begin
           if (rd_live[r] && rd_issued[r] && !rd_forwarded[r] && !rd_failed[r] &&
               !(rd_done_valid && rd_done_entry == r) &&
@@ -241,7 +240,7 @@ module scd_sched_checker #(
   logic [WR_ENTRIES-1:0] wr_failed_q;
   logic [RD_ENTRIES-1:0] rd_charge_q;
   logic [WR_ENTRIES-1:0] wr_charge_q;
-  wire charge = rb_valid && rb_rd_en && rb_rd_count && rb_fail_valid;
+  wire charge = rb_valid && rb_rd_count && rb_fail_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

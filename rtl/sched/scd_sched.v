@@ -108,7 +108,6 @@ module scd_sched #(
     input  wire [`SCD_CFG_ERR_W-1:0] cfg_err,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                      rb_valid,
-    input  wire                      rb_rd_en,
     input  wire                      rb_rd_all,
     input  wire [   `SCD_TIME_W-1:0] rb_rd_since,
     input  wire                      rb_rd_count,
@@ -203,8 +202,9 @@ module scd_sched #(
   reg  [ `SCD_BG_W-1:0] cas_bg_reg;
   reg  [ `SCD_BA_W-1:0] cas_ba_reg;
   reg  [`SCD_COL_W-1:0] cas_col_reg;
-  reg                   cas_ap_reg;
   reg  [    BANK_W-1:0] cas_bank_reg;
+  reg  [     BANKS-1:0] cas_ap_bank_reg;
+  wire                  cas_ap = cas_ap_bank_reg[cas_bank_reg];
 
   reg                   act_valid_reg;
   reg                   act_rank_reg;
@@ -233,7 +233,7 @@ module scd_sched #(
   assign m_cas_bg    = cas_bg_reg;
   assign m_cas_ba    = cas_ba_reg;
   assign m_cas_col   = cas_col_reg;
-  assign m_cas_ap    = cas_ap_reg;
+  assign m_cas_ap    = cas_ap;
 
   assign m_act_valid = act_valid_reg & ~rank_hold[act_rank_reg] & ~err_freeze;
   assign m_act_rank  = act_rank_reg;
@@ -261,7 +261,6 @@ module scd_sched #(
   // An accepted command is on the slot bus in the next clock, when err_now
   // has advanced by one, so its issue time is recorded as err_now + 1.
   wire [`SCD_TIME_W-1:0] issue_time = err_now + {{(`SCD_TIME_W - 1) {1'b0}}, 1'b1};
-  wire rb_read = rb_valid & rb_rd_en;
   wire rb_write = rb_valid & rb_wr_en;
 
   // The failure is charged to the entry named by the fault's tag only.
@@ -307,7 +306,8 @@ module scd_sched #(
   end
 
   wire [BANKS-1:0] pre_clear = pre_fire ? bank_one_hot(pre_shown_bank) : {BANKS{1'b0}};
-  wire [BANKS-1:0] ap_clear = (cas_fire & cas_ap_reg) ? bank_one_hot(cas_bank_reg) : {BANKS{1'b0}};
+  wire [BANKS-1:0] ap_clear = cas_fire ? (bank_one_hot(cas_bank_reg) & cas_ap_bank_reg) :
+      {BANKS{1'b0}};
   wire [BANKS-1:0] bank_clear = slot_clear | pre_clear | ap_clear;
 
   // ==========================================================================
@@ -318,6 +318,17 @@ module scd_sched #(
   // the group of an activate (tRRD_L), and every bank they touch.
   wire [GROUP_W-1:0] cas_group_reg = cas_bank_reg[BANK_W-1:BA_BITS];
   wire [GROUP_W-1:0] act_group_reg = act_bank_reg[BANK_W-1:BA_BITS];
+
+  // The precharge pick sees the rank hold one clock late, which keeps the
+  // hold input off the pick path. The shown precharge is still masked with
+  // the hold of the clock it is placed in, so a held rank never gets one and
+  // each edge of a hold costs at most one clock of precharge picks.
+  reg [RANKS-1:0] rank_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) rank_hold_reg <= {RANKS{1'b1}};
+    else rank_hold_reg <= rank_hold;
+  end
 
   wire [BANKS-1:0] hold_bank;
   wire [BANKS-1:0] reserve_expired;
@@ -340,7 +351,7 @@ module scd_sched #(
       wire shown_cas_group = cas_valid_reg & (cas_group_reg == GROUP_ID);
       wire shown_act_group = act_valid_reg & (act_group_reg == GROUP_ID);
       wire cas_block = shown_cas_group | shown_pre_bank | shown_act_bank |
-          (shown_cas_bank & cas_ap_reg);
+          (shown_cas_bank & cas_ap_bank_reg[gb]);
 
       assign hold_bank[gb] = rank_hold[RANK_ID];
       assign cas_rd_bank_ok[gb] = bank_open[gb] & bank_rd_ok[gb] & ~hold_bank[gb] & ~cas_block &
@@ -349,7 +360,7 @@ module scd_sched #(
           ~reserve_expired[gb];
       assign act_bank_ok[gb] = ~bank_open[gb] & bank_act_ok[gb] & ~hold_bank[gb] &
           ~shown_act_group & ~shown_pre_bank & ~shown_cas_bank;
-      assign pre_bank_base[gb] = bank_open[gb] & bank_pre_ok[gb] & ~hold_bank[gb] &
+      assign pre_bank_base[gb] = bank_open[gb] & bank_pre_ok[gb] & ~rank_hold_reg[RANK_ID] &
           ~shown_pre_bank & ~shown_cas_bank & ~shown_act_bank;
     end
   endgenerate
@@ -413,7 +424,6 @@ module scd_sched #(
   wire [ `SCD_BA_W-1:0] rq_cas_ba;
   wire [`SCD_COL_W-1:0] rq_cas_col;
   wire [    BANK_W-1:0] rq_cas_bank;
-  wire                  rq_cas_ap;
   wire                  rq_act_found;
   /* verilator lint_off UNUSEDSIGNAL */  // activates are taken by bus direction
   wire [           1:0] rq_act_level;
@@ -451,7 +461,6 @@ module scd_sched #(
   wire [ `SCD_BA_W-1:0] wq_cas_ba;
   wire [`SCD_COL_W-1:0] wq_cas_col;
   wire [    BANK_W-1:0] wq_cas_bank;
-  wire                  wq_cas_ap;
   wire                  wq_act_found;
   /* verilator lint_off UNUSEDSIGNAL */  // activates are taken by bus direction
   wire [           1:0] wq_act_level;
@@ -523,7 +532,6 @@ module scd_sched #(
       .act_bank_ok    (rq_act_bank_ok),
       .pre_bank_ok    (pre_entry_ok),
       .bank_reserved  (reserved_reg),
-      .ap_bank        (ap_bank),
       .cas_enable     (read_enable),
       .queue_preferred(~write_mode_reg),
       .age_tick       (age_tick),
@@ -542,7 +550,7 @@ module scd_sched #(
       .wr_freeing     (wr_freeing),
       .now            (err_now),
       .issue_time     (issue_time),
-      .rb_valid       (rb_read),
+      .rb_valid       (rb_valid),
       .rb_all         (rb_rd_all),
       .rb_since       (rb_rd_since),
       .rb_count       (rq_rb_count),
@@ -561,7 +569,6 @@ module scd_sched #(
       .cas_ba         (rq_cas_ba),
       .cas_col        (rq_cas_col),
       .cas_bank       (rq_cas_bank),
-      .cas_ap         (rq_cas_ap),
       .act_found      (rq_act_found),
       .act_level      (rq_act_level),
       .act_rank       (rq_act_rank),
@@ -637,7 +644,6 @@ module scd_sched #(
       .act_bank_ok      (wq_act_bank_ok),
       .pre_bank_ok      (pre_entry_ok),
       .bank_reserved    (reserved_reg),
-      .ap_bank          (ap_bank),
       .write_mode       (write_mode_reg),
       .write_enable     (write_enable),
       .rmw_enable       (rmw_enable),
@@ -656,7 +662,7 @@ module scd_sched #(
       .retain           (cfg_retain),
       .crc_window       (cfg_crc_window),
       .freeze           (err_freeze),
-      .rb_rd_valid      (rb_read),
+      .rb_rd_valid      (rb_valid),
       .rb_rd_all        (rb_rd_all),
       .rb_rd_since      (rb_rd_since),
       .rb_count         (wq_rb_count),
@@ -680,7 +686,6 @@ module scd_sched #(
       .cas_ba           (wq_cas_ba),
       .cas_col          (wq_cas_col),
       .cas_bank         (wq_cas_bank),
-      .cas_ap           (wq_cas_ap),
       .act_found        (wq_act_found),
       .act_level        (wq_act_level),
       .act_rank         (wq_act_rank),
@@ -967,11 +972,15 @@ module scd_sched #(
       cas_bg_reg    <= {`SCD_BG_W{1'b0}};
       cas_ba_reg    <= {`SCD_BA_W{1'b0}};
       cas_col_reg   <= {`SCD_COL_W{1'b0}};
-      cas_ap_reg    <= 1'b0;
       cas_bank_reg  <= {BANK_W{1'b0}};
+      cas_ap_bank_reg <= {BANKS{1'b0}};
     end else begin
       cas_valid_reg <= cas_next_valid & ~pick_drop;
       cas_bank_reg  <= cas_next_bank;
+      // The auto-precharge flags of every bank are registered beside the
+      // pick and the picked bank's flag is read after the register, so the
+      // bank summaries stay off the pick path.
+      cas_ap_bank_reg <= (rq_cas_found | wq_cas_found) ? ap_bank : (~hit_any & miss_any);
       if (cas_take_wq) begin
         cas_write_reg <= wq_cas_write;
         cas_queue_reg <= 1'b1;
@@ -980,7 +989,6 @@ module scd_sched #(
         cas_bg_reg    <= wq_cas_bg;
         cas_ba_reg    <= wq_cas_ba;
         cas_col_reg   <= wq_cas_col;
-        cas_ap_reg    <= wq_cas_ap;
       end else if (rq_cas_found) begin
         cas_write_reg <= 1'b0;
         cas_queue_reg <= 1'b0;
@@ -989,7 +997,6 @@ module scd_sched #(
         cas_bg_reg    <= rq_cas_bg;
         cas_ba_reg    <= rq_cas_ba;
         cas_col_reg   <= rq_cas_col;
-        cas_ap_reg    <= rq_cas_ap;
       end else begin
         cas_write_reg <= 1'b0;
         cas_queue_reg <= 1'b0;
@@ -998,7 +1005,6 @@ module scd_sched #(
         cas_bg_reg    <= s_ins_bg;
         cas_ba_reg    <= s_ins_ba;
         cas_col_reg   <= s_ins_col;
-        cas_ap_reg    <= ~hit_any[ins_bank] & miss_any[ins_bank];
       end
     end
   end

@@ -59,7 +59,6 @@ module scd_sched_wrq #(
     input wire [BANKS-1:0] act_bank_ok,
     input wire [BANKS-1:0] pre_bank_ok,
     input wire [BANKS-1:0] bank_reserved,
-    input wire [BANKS-1:0] ap_bank,
     input wire             write_mode,
     input wire             write_enable,
     input wire             rmw_enable,
@@ -110,7 +109,6 @@ module scd_sched_wrq #(
     output reg  [ `SCD_BA_W-1:0] cas_ba,
     output reg  [`SCD_COL_W-1:0] cas_col,
     output reg  [    BANK_W-1:0] cas_bank,
-    output reg                   cas_ap,
 
     // activate pick
     output wire                  act_found,
@@ -208,7 +206,6 @@ module scd_sched_wrq #(
   wire [           ENTRIES-1:0] cas_req;
   wire [           ENTRIES-1:0] act_req;
   wire [           ENTRIES-1:0] pre_req;
-  wire [           ENTRIES-1:0] ap_entry;
   wire [           ENTRIES-1:0] hit_pending;
   wire [           ENTRIES-1:0] miss_pending;
   wire [           ENTRIES-1:0] line_match;
@@ -314,7 +311,6 @@ module scd_sched_wrq #(
            (rmw_ok[gi] & rmw_enable & cas_rd_bank_ok[bank]));
       assign act_req[gi] = dram[gi] & ~open & act_bank_ok[bank] & ~reserve_block;
       assign pre_req[gi] = dram[gi] & open & ~hit_reg & pre_bank_ok[bank];
-      assign ap_entry[gi] = ap_bank[bank];
       assign hit_pending[gi] = dram[gi] & hit_now[gi] & ~inflight;
       assign miss_pending[gi] = dram[gi] & ~hit_now[gi];
       assign line_match[gi] = ins_check & live[gi] & ~freeing[gi] & line_equal;
@@ -508,7 +504,6 @@ module scd_sched_wrq #(
     cas_ba    = {`SCD_BA_W{1'b0}};
     cas_col   = {`SCD_COL_W{1'b0}};
     cas_bank  = {BANK_W{1'b0}};
-    cas_ap    = 1'b0;
     act_rank  = 1'b0;
     act_bg    = {`SCD_BG_W{1'b0}};
     act_ba    = {`SCD_BA_W{1'b0}};
@@ -522,7 +517,6 @@ module scd_sched_wrq #(
       cas_ba    = cas_ba | ({`SCD_BA_W{cas_grant[k]}} & ba_flat[k*`SCD_BA_W+:`SCD_BA_W]);
       cas_col   = cas_col | ({`SCD_COL_W{cas_grant[k]}} & col_flat[k*`SCD_COL_W+:`SCD_COL_W]);
       cas_bank  = cas_bank | ({BANK_W{cas_grant[k]}} & bank_flat[k*BANK_W+:BANK_W]);
-      cas_ap    = cas_ap | (cas_grant[k] & ap_entry[k]);
       act_rank  = act_rank | (act_grant[k] & rank_flat[k]);
       act_bg    = act_bg | ({`SCD_BG_W{act_grant[k]}} & bg_flat[k*`SCD_BG_W+:`SCD_BG_W]);
       act_ba    = act_ba | ({`SCD_BA_W{act_grant[k]}} & ba_flat[k*`SCD_BA_W+:`SCD_BA_W]);

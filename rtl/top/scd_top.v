@@ -971,7 +971,6 @@ module scd_top #(
       .err_rd_hold   (err_rd_hold),
       .cfg_err       (cfg_err),
       .rb_valid      (rb_valid),
-      .rb_rd_en      (1'b1),
       .rb_rd_all     (rb_rd_all),
       .rb_rd_since   (rb_rd_since),
       .rb_rd_count   (rb_rd_count),

@@ -114,7 +114,6 @@ module sched_env #(
   logic                                    err_rd_hold;
   logic [              `SCD_CFG_ERR_W-1:0] cfg_err;
   logic                                    rb_valid;
-  logic                                    rb_rd_en;
   logic                                    rb_rd_all;
   logic [                 `SCD_TIME_W-1:0] rb_rd_since;
   logic                                    rb_rd_count;
@@ -203,7 +202,6 @@ module sched_env #(
       .err_rd_hold   (err_rd_hold),
       .cfg_err       (cfg_err),
       .rb_valid      (rb_valid),
-      .rb_rd_en      (rb_rd_en),
       .rb_rd_all     (rb_rd_all),
       .rb_rd_since   (rb_rd_since),
       .rb_rd_count   (rb_rd_count),
@@ -1064,10 +1062,10 @@ module sched_env #(
         end
       end
     end
+    // A rollback of writes alone names a read time ahead of every issued read.
     rb_valid    <= 1'b1;
-    rb_rd_en    <= rd_en;
-    rb_rd_all   <= rd_all;
-    rb_rd_since <= `SCD_TIME_W'(rd_since);
+    rb_rd_all   <= rd_en && rd_all;
+    rb_rd_since <= rd_en ? `SCD_TIME_W'(rd_since) : err_now + `SCD_TIME_W'(4);
     rb_rd_count <= count;
     rb_fail_valid <= (rb_charge_id >= 0);
     rb_fail_tag   <= (rb_charge_id >= 0) ? tag_of(rb_charge_id) : '0;
@@ -1812,7 +1810,6 @@ module sched_env #(
     err_freeze = 0;
     err_rd_hold = 0;
     rb_valid = 0;
-    rb_rd_en = 0;
     rb_rd_all = 0;
     rb_rd_since = '0;
     rb_rd_count = 0;
