@@ -451,8 +451,20 @@ bank with no pending row hit is precharged after SCH1.PAGE_TO clocks, and a
 column command carries auto-precharge when no queued request hits its row
 and another queued request waits for that bank. Writes are drained in groups
 between the SCH0.WR_HI and SCH0.WR_LO watermarks, and also when no read is
-ready. A request that has waited SCH0.AGE_CAP clocks is served ahead of
-every younger request competing for its bank or the data bus.
+ready.
+
+The data bus is kept in one direction at a time, and requests are ordered
+by age only within their direction (reads and merge reads, or writes). A
+request that has waited SCH0.AGE_CAP clocks is late. A late request is
+served ahead of every younger request of its direction competing for its
+bank or the data bus. While the bus is in the other direction, a late
+request turns it once that direction has placed 8 column commands since
+the last turn, and a direction that holds late requests keeps the bus for
+at least 8 column commands after a turn. Up to 8 column commands of the
+other direction, younger requests included, can therefore be placed ahead
+of a late request for every run of its own direction. The bus also turns
+when no column command has been placed for 16 clocks and the other
+direction has a request waiting.
 
 6.5 Issue Time and Write Retention
 ----------------------------------
@@ -604,7 +616,9 @@ software mode-register write (MRS_CMD) is executed after initialization at
 a safe point: the rank is closed, the MRS is issued, and tMOD passes before
 traffic resumes. With MRS_CMD.PDA set, the MRS is followed by the PDA burst
 of section 5.2 for the devices in PDA_MASK. Firmware must enable PDA in MR3
-first.
+first. STATUS.MRS_BUSY is high from the MRS_CMD write until tMOD has passed,
+and also while a software MRS sent again by a parity recovery (section 8.4)
+waits to be sent and for its tMOD.
 
 7.4 Training
 ------------
@@ -616,8 +630,13 @@ steps run per rank, rank 0 first, in the order WLVL, GATE, DESKEW and VREF,
 and a step disabled in TRN_CTRL.STEP_EN is skipped. With no rank or no step
 enabled, STATUS.TRAIN_DONE follows initialization within two clocks. Both
 enables are 0 after reset, so training is off until firmware enables it.
-Before its first step, training writes RDOFS and PROBE to 0 on every lane
-of every present rank.
+
+When training starts, STATUS.TRAIN_DONE falls at once and no further line
+is granted. STATUS.TRAIN_BUSY is set once the lines already queued have
+been issued and a drift tap write under way has completed, so training can
+be started under traffic. Training then writes RDOFS and PROBE to 0 on
+every lane of every present rank before its first step. A step does not
+start on a rank while a refresh sequence runs on it.
 
 Mode-register opcodes are built from the active MR copies with only the
 training bits changed. tMOD and tMRD are taken from the timing registers
@@ -861,7 +880,8 @@ counted from the placement of the command in its worst phase.
 3. The controller waits until no read is outstanding. The reads of the
    parity window were discarded at T0.
 4. PREA on each rank taking part, in rank order.
-5. A software MRS of the parity window is sent again, after tRP.
+5. A software MRS of the parity window is sent again, after tRP, unless it
+   is a PDA write or sets a mode bit (MR3 A2 or A4, MR1 A7, MR6 A7).
 6. Every write of the CRC or the parity window and every read of the parity
    window are rolled back. INT_STATUS.PAR_REPLAY is raised, and the freeze
    drops in the next clock.
@@ -901,7 +921,12 @@ ZQCS in the window                      A ZQCS owed after the next REF.
 Power-up MRS or ZQCL in the window      Initialization goes back to the MRS
 during initialization                   step of the earliest mode register
                                         in the window (MR0 for a ZQCL alone).
-Software MRS in the window              Sent again, except a PDA write.
+Software MRS in the window              Sent again in step 5, except a PDA
+                                        write. One that sets a mode bit is
+                                        sent again as a software MRS
+                                        (section 7.3) after the rollback, so
+                                        that software stays the owner of the
+                                        mode.
 Command of training or drift in the     The step or measurement of the rank
 window, or a restored mode they own     starts again.
 ======================================  ======================================
@@ -916,11 +941,14 @@ INT_STATUS.REPLAY_LIMIT is raised once when the count reaches
 ERR_LIMIT.REPLAY. A replay is never abandoned.
 
 At the alert the history log (HIST_LOG0 to HIST_LOG2) is loaded with
-the oldest command of the parity window. The history holds the last 32
+the oldest command of the parity window. The history holds the last 64
 placed commands of every source with their CK time (``4n + p``), and an
-entry expires 2048 clocks after it was written. Because the window is sized
-for the longest tPAR_ALERT_ON, the failing command is no older than the
-logged one.
+entry expires 2048 clocks after it was written. That is one command per
+phase in each of the 15 clocks of the longest parity window and in the
+alert clock. ERR_WINDOW.PAR_WIN must therefore be 15 or less. A larger
+value is stored, but the log can then name a command of the alert clock
+instead of the oldest of the window. Because the window is sized for the
+longest tPAR_ALERT_ON, the failing command is no older than the logged one.
 
 During a replay a master loses no request and sees no response out of
 order. Requests still enter the queues, and R and B are delayed by the
@@ -1327,8 +1355,10 @@ arbiter grants it. An interval below 2 counts as 2, because the next line
 address is registered after each grant. Measured at the arbiter, a request
 follows the previous grant after SCRUB_INTERVAL + 2 clocks. Requests are
 raised only while lines may be granted, that is, after boot training and
-outside an apply. Clearing ENABLE withdraws a request not yet granted and
-keeps the walk position.
+outside an apply. The interval is counted from the previous grant also
+while traffic is closed, so a larger SCRUB_INTERVAL written during that wait
+moves the request to SCRUB_INTERVAL clocks after the grant. Clearing ENABLE
+withdraws a request not yet granted and keeps the walk position.
 
 9.10 Error Unit Registers
 -------------------------
@@ -1346,7 +1376,8 @@ ERR_FILTER      0x200   5:0     4         GLITCH, filter width in CK
                         13:8    10        CRC_PW, longest CRC pulse in CK
 ERR_PARITY      0x204   9:0     192       PAR_PW, longest tPAR_ALERT_PW in CK
                         25:16   200       STUCK, longest parity pulse in CK
-ERR_WINDOW      0x208   7:0     11        PAR_WIN, parity window in clocks
+ERR_WINDOW      0x208   7:0     11        PAR_WIN, parity window in clocks,
+                                          at most 15
                         15:8    21        CRC_WIN, CRC window in clocks
                         19:16   3         RD_RETRY, read failures per entry
 ERR_LIMIT       0x20C   7:0     8         REPLAY, consecutive replays
@@ -1450,9 +1481,10 @@ taken once training has finished, and it does not clear STATUS.TRAIN_DONE.
 The following limits are seen at the ports and registers:
 
 * A software MRS with PDA in the parity window is not sent again by a parity
-  recovery, because the PDA burst is built only for initialization.
-* The command history holds 32 commands. When the parity window holds more,
-  HIST_LOG names the oldest command still held.
+  recovery, because the PDA_MASK of the original write is not kept.
+* A recovery that asks training to restart while training writes its
+  results or sets VREFDQ per device is not taken, so a PDA MRS of training
+  in the parity window can leave a device at its previous VREFDQ.
 * A parity error on a command of the recovery itself is recovered only by the
   alert it raises, which restarts the recovery.
 * With DFI1.RD_TOL above 0, a stray word directly before a late burst and
@@ -1462,9 +1494,3 @@ The following limits are seen at the ports and registers:
   time. RD_TOL of 0 closes this case.
 * Training writes and reads the row, bank group and bank of TRN_CFG2 on every
   device, so that location must hold no data needed after training.
-* Training started with CTRL.TRAIN_START while lines are queued can be
-  delayed by rows that the queues open between steps. Firmware should stop
-  traffic before it starts training again.
-* A drift tap write that is already under way when training starts is
-  completed in the first clocks of training. Training places its own first
-  tap write only after its first step has entered its mode.

@@ -90,7 +90,8 @@ of the refresh unit's hold (refresh sequence, power-down, self-refresh) and
 the initialization unit's hold (before ``init_done`` and during a software
 MRS). The scheduler reports ``rank_pending[r]`` when any live entry of rank
 ``r`` has not had its column command accepted, and ``queues_empty`` when both
-queues hold no live entry.
+queues hold no live entry. ``queues_empty`` goes to the register unit and to
+training (section 15).
 
 5 Maintenance Ports
 ===================
@@ -278,7 +279,6 @@ and the qualifiers in the following table.
 ===================  ============  ============================================
 Signal               Width         Meaning
 ===================  ============  ============================================
-``rb_rd_en``         1             Roll back reads.
 ``rb_rd_all``        1             Every issued read not yet delivered,
                                    whatever its issue time.
 ``rb_rd_since``      SCD_TIME_W    Otherwise, issued reads not yet delivered
@@ -292,6 +292,10 @@ Signal               Width         Meaning
 ``rb_wr_en``         1             Roll back writes.
 ``rb_wr_since``      SCD_TIME_W    Writes with an issue time at or after this.
 ===================  ============  ============================================
+
+Every rollback covers reads, and ``rb_wr_en`` is set only by the alert
+recovery. The scheduler keeps an ``rb_rd_en`` input, which is tied high in
+``scd_top``.
 
 Reads include the merge reads of read-modify-write and scrub entries, and a
 forwarded read is never rolled back. A merged entry whose write has not
@@ -333,7 +337,6 @@ Request             Alert recovery              Read recovery
 ==================  ==========================  ============================
 Discard             At T0, since T0 - PAR_WIN   None, the data path discards
                                                 on the fault
-``rb_rd_en``        1                           1
 ``rb_rd_all``       0                           1
 ``rb_rd_since``     T0 - PAR_WIN                Not used
 ``rb_rd_count``     0                           1
@@ -425,6 +428,13 @@ handshake, and training has priority over drift on the port while
 ``train_busy`` is high. A capture request is a one-clock ``m_phy_cap_req``,
 and its samples return with ``m_phy_cap_valid``.
 
+When training starts, ``train_done`` falls at once, so the arbiter grants
+no further line and drift starts no tap write. ``train_busy`` rises once the
+lines already queued have been issued (``queues_empty``) and a drift tap
+write under way has completed (``drift_tap_valid`` low). Only then does
+training write RDOFS and PROBE to 0. A ``train_restart`` is taken in the
+states of a sweep and in the waits that return to them.
+
 15 Recovery Requests to the Owners
 ==================================
 
@@ -443,6 +453,11 @@ Signal                 To              Meaning
 ``train_restart[r]``   training        Restart the current step of rank r.
 ``drift_restart[r]``   drift           Discard and restart the measurement of
                                        rank r.
+``sw_redo_valid``      initialization  Send again the software MRS given by
+                                       the three fields below.
+``sw_redo_rank``       initialization  Rank of that MRS.
+``sw_redo_index``      initialization  Mode register number, 3 bits.
+``sw_redo_opcode``     initialization  Opcode, ``SCD_MR_OPCODE_W`` bits.
 =====================  ==============  ========================================
 
 ``redo_ref[r]`` adds one REF to the refresh debt of rank r. An SRX or PDX
@@ -454,6 +469,17 @@ tDLLK and tZQinit follow again. Outside those steps it has no effect.
 Training restarts its step from PREA without counting a retry, and drift
 restarts its measurement from PREA with the rank still held, because the
 error unit has already restored the mode register.
+
+``sw_redo_valid`` is raised in the clock of the parity rollback for the last
+software MRS of the parity window when that MRS sets a mode bit (MR3 A2 or
+A4, MR1 A7, MR6 A7) and its rank took part in the recovery. The error unit
+does not send that MRS itself. The bank unit makes the source of the MRS
+that leaves normal mode the owner of the mode (section 5), and only the
+owner can send the MRS that ends it. The initialization unit keeps the
+request and runs it as a software MRS of its own (rank held, PREA unless the
+rank is in MPR mode, MRS, tMOD), ahead of a software request still pending.
+``mrs_busy`` stays high until that MRS has waited tMOD, and the PDA tag is
+never set on it.
 
 The refresh unit gives drift its windows. ``maint_ok[r]`` is high while
 rank r is in use, awake, with no self-refresh or power-down entry wanted,
@@ -472,7 +498,24 @@ nothing on rank r, neither a REF (urgent or not) nor a power-down or
 self-refresh entry, and the other rank is refreshed as usual. A refresh
 sequence that is not urgent and has not yet requested a command is dropped
 when its rank becomes held, and the choice is made again, so that the
-refresh unit does not wait in front of a rank whose mode blocks its PREA.
+refresh unit does not wait in front of a rank whose mode blocks its PREA. A
+sequence that has already requested its PREA runs to its end, and training
+waits for it before the PREA of its step, so that the REF is not kept
+behind the step's mode.
+
+Training takes three more inputs for this, listed in the following table.
+
+=====================  ===========  ===========================================
+Signal                 From         Use
+=====================  ===========  ===========================================
+``ref_hold[r]``        refresh      The refresh unit's ``rank_hold``. The PREA
+                                    that starts a step on rank r is requested
+                                    only while it is low.
+``queues_empty``       scheduler    ``train_busy`` rises only while both
+                                    queues are empty.
+``drift_tap_valid``    drift        ``train_busy`` rises only while no drift
+                                    tap write is under way.
+=====================  ===========  ===========================================
 
 An urgent refresh reaches a held rank through ``maint_abort``. Training
 checks it between taps, leaves the step's mode with the exit sequence and
