@@ -9,8 +9,8 @@ The precharge candidate is picked in two stages so that the per-bank hit
 summaries and the age-matrix pick do not share one clock. A bank may be
 picked for a precharge when it is open, ``bank_pre_ok`` is set, its rank is
 not held and no candidate on show touches it. It must also have no pending
-hit, unless a late miss has reserved it and no late hit still needs it, or
-its page timeout has expired with no hit and no miss pending. The hit, late
+hit, unless a late miss of the bus direction has reserved it and no late
+hit still needs it, or its page timeout has expired with no hit and no miss pending. The hit, late
 hit and miss summaries read by the queue picks are those of the previous
 clock. The open state, the ready hint and the candidates on show are those
 of the current clock.
@@ -91,13 +91,19 @@ Unit                Cells                    Slack, slow   Slack, fast
 ``scd_bank``        48,654                   +7 ps         +535 ps
 ``scd_datapath``    107,038 and 10 macros    -658 ps       +590 ps
 ``scd_dfi``         23,480 and 15 macros     +901 ps       +1,346 ps
-``scd_err``         23,867                   +446 ps       +739 ps
-``scd_train``       45,275                   +496 ps       +763 ps
+``scd_err``         41,192                   +551 ps       +787 ps
+``scd_train``       44,878                   +502 ps       +763 ps
 ==================  =======================  ============  ============
 
-The worst path of ``scd_sched`` runs from ``bank_open`` through the column
-pick into ``cas_ap_reg``, and the precharge pick has +64 ps. The worst path
-of ``scd_bank`` starts at a maintenance bank group input
+The row of ``scd_sched`` gives the scheduler before its bus direction logic
+(section 5). With that logic it maps to 244,854 cells and misses the slow
+corner by 14.4 ps on two endpoints, with +883.9 ps at the fast corner. The
+precharge pick path from ``rank_hold`` to ``u_pre.pre_bank`` has -14.4 ps
+(+64 ps before), and the column pick path from ``bank_open`` to
+``m_cas_ap`` has -4.7 ps (+4 ps before). Neither path passes the bus
+direction logic, whose inputs to the queue picks come from registers.
+
+The worst path of ``scd_bank`` starts at a maintenance bank group input
 (``mnt_bg``) and passes the maintenance legality, the scheduler command
 placement and the activate load value before it reaches a bank timer.
 
@@ -123,3 +129,45 @@ the AXI ports' R channel to the output ports (-755 ps with the 30 % output
 budget) and to the ports' reorder buffers (up to -330 ps). The read tag head
 pointer of ``u_tag`` reaches the merge push data of ``u_rd`` through 63
 levels (-706 ps). Neither path is pipelined yet.
+
+5 Bus Direction
+===============
+
+The bus direction of the scheduler (data bus use, section 2) is decided from
+registered values, so that it stays off the column and activate picks. The
+table below lists its registers.
+
+=====================  ======  ===============================================
+Register               Width   Contents
+=====================  ======  ===============================================
+``write_mode_reg``     1       The bus is in the write direction
+``drain_reg``          1       A drain started at SCH0.WR_HI
+``tail_reg``           1       The drain is in its last TAIL_LINES writes
+``write_stuck_reg``    1       No write had an activate candidate or an open
+                               row, previous clock
+``run_reg``            4       Column commands since the turn, up to MIN_RUN
+``stall_reg``          5       Clocks without a column command, up to
+                               STALL_LIMIT
+``late_turn_reg``      1       Queue that takes the next tie between a late
+                               read and a late merge read
+=====================  ======  ===============================================
+
+The miss summaries of the previous clock (``rq_miss_reg``, ``wq_miss_reg``)
+keep a queue off the bus direction from opening a row in a bank where the
+bus direction has a pending miss.
+
+6 Training Sequencer
+====================
+
+The training sequencer is split into the modules listed below. The state
+codes are kept in ``scd_train_defs.vh``.
+
+======================  =======================================================
+Module                  Contents
+======================  =======================================================
+``scd_train_seq``       State, step and rank, maintenance request, tap write
+``scd_train_cmd``       Command and next state of every request state
+``scd_train_mode``      Mode-register opcodes of the steps
+``scd_train_sample``    Samples of a point, outstanding training reads
+``scd_train_result``    Walk of the result registers and the PDA devices
+======================  =======================================================
