@@ -97,7 +97,7 @@ module scd_train_cmd (
   // ==========================================================================
   // Request helpers
   // ==========================================================================
-  task prea;
+  task automatic prea;
     begin
       req           = 1'b1;
       req_cmd       = `SCD_CMD_PREA;
@@ -106,7 +106,7 @@ module scd_train_cmd (
     end
   endtask
 
-  task act;
+  task automatic act;
     begin
       req      = 1'b1;
       req_cmd  = `SCD_CMD_ACT;
@@ -116,7 +116,7 @@ module scd_train_cmd (
     end
   endtask
 
-  task mrs;
+  task automatic mrs;
     input [2:0] index;
     input [OPCODE_W-1:0] opcode;
     begin
@@ -128,7 +128,7 @@ module scd_train_cmd (
     end
   endtask
 
-  task column;
+  task automatic column;
     input [`SCD_CMD_W-1:0] cmd;
     input [`SCD_BG_W-1:0] bg;
     input [`SCD_BA_W-1:0] ba;
@@ -141,7 +141,7 @@ module scd_train_cmd (
     end
   endtask
 
-  task go_to;
+  task automatic go_to;
     input [4:0] next;
     begin
       go     = 1'b1;
@@ -149,7 +149,7 @@ module scd_train_cmd (
     end
   endtask
 
-  task go_after;
+  task automatic go_after;
     input [8:0] clocks;
     input [4:0] next;
     begin
