@@ -93,7 +93,7 @@ Checker                     Assertions
 ==========================  ===================================================
 scd_bank_rules_checker      every command on the slot bus of every bank unit
                             instance against the DDR4 timing rules of
-                            ``dv/sva/scd_bank_rules.sv`` (section 6)
+                            ``dv/sva/scd_bank_rules.sv`` (section 6.1)
 scd_err_checker             freeze, mode register restore and recovery bounds
 scd_err_top_checker         no command of another source while frozen, no MRS
                             to a rank with an open bank, every rolled-back
@@ -240,14 +240,25 @@ The cases below have no top-level test yet.
 bounded: it shows that no trace of the stated depth from reset breaks the
 property. The proofs are listed below.
 
-===========  ========  ====================  =========  ===========================
-Proof        Design    Size                  Depth      Property
-===========  ========  ====================  =========  ===========================
-bank_timing  scd_bank  one rank, four bank   10 clocks  no command on the slot bus
-                       groups of two banks   (40 CK)    breaks a rule of the
-                                                        interface specification,
-                                                        section 7.1
-===========  ========  ====================  =========  ===========================
+===========  ================  ====================  ===========  ===========================
+Proof        Design            Size                  Depth        Property
+===========  ================  ====================  ===========  ===========================
+bank_timing  ``scd_bank``      one rank, four bank   10 clocks    no command on the slot bus
+                               groups of two banks   (40 CK)      breaks a rule of the
+                                                                  interface specification,
+                                                                  section 7.1
+sched_order  ``scd_sched``     one rank, two banks   14 clocks,   every entry is picked
+                               per group, four read  38 for the   exactly once, in order per
+                               and four write        age bound    line, and within its age
+                               entries                            bound (section 6.2)
+axi_order    ``scd_axi_port``  whole port, reads     8 clocks     R and B in request order
+                               and writes proved                  per ID, complete and with
+                               apart                              the right response
+                                                                  (section 6.2)
+===========  ================  ====================  ===========  ===========================
+
+6.1 Bank Timing
+---------------
 
 The rules are kept in ``dv/sva/scd_bank_rules.sv``, written from the DDR4
 timing definitions and not from the bank unit. The same module is bound to
@@ -272,10 +283,172 @@ A copy of the bank unit with tRCD loaded one CK short fails the proof at
 depth 8. This check was run once by hand and is not part of
 ``make formal``.
 
-The other three properties of the statement of work (every request
-completes exactly once and in order per address, every request issues
-within its age bound, and a replayed write lands exactly once with no stale
-read) have no proof yet, as ``dv/known_issues.txt`` lists.
+6.2 Order, Exactly-Once and Age
+-------------------------------
+
+The scheduler and the AXI port are proved against rules written from the
+unit interfaces and the interface specification, sections 6.2 to 6.5, and
+not from the RTL. The rules see only the ports of the unit, so the same
+module is used by the proof harness and by a checker bound in simulation.
+The modules are listed in the following table.
+
+===========================  ================  ====================================
+Module                       Bound to          Content
+===========================  ================  ====================================
+``scd_sched_order_rules``    ``scd_sched``     line shadow of every read and write
+                                               entry, pick, order and age rules
+``scd_sched_order_checker``  ``scd_sched``     one concurrent assertion per rule
+``scd_axi_order_rules``      ``scd_axi_port``  AR and AW lists in request order,
+                                               W beat and line counts, R and B
+                                               rules
+``scd_axi_order_checker``    ``scd_axi_port``  one concurrent assertion per rule
+===========================  ================  ====================================
+
+The checkers are bound in ``tb_sched``, ``tb_axi_port`` and the top-level
+testbench (``scd_tb_bind.sv``), so every one of these simulations asserts
+the rules that the proofs check.
+
+6.2.1 Scheduler Rules
+~~~~~~~~~~~~~~~~~~~~~
+
+The rules keep, for each entry, the line it was inserted with and the
+events seen at the ports since then: the accepted column command, the
+forward, ``rd_done_valid``, ``rmw_done_valid`` and the rollbacks of the unit
+interfaces, section 12. A write entry is followed from its insert to the
+next insert into the same entry, because its retirement is not visible at
+the ports. The rules are listed in the following table.
+
+=====================  ====================================================
+Rule                   Broken when
+=====================  ====================================================
+read pick              A column read is offered for a read entry that is
+                       not live, already accepted or forwarded.
+write pick             A column write is offered for a write entry that
+                       has been written and not rolled back since.
+merge pick             A merge read is offered twice for one entry, or
+                       after its write.
+forward pick           A forward is offered for a read that is not live
+                       or already served.
+read after write       A read entry is offered to the DRAM while an older
+                       write of its line (not a scrub) is unwritten.
+forward source         A forward names a write that is not older or not
+                       of the same line, that is partial and not merged,
+                       or while a younger write of the line that is still
+                       older than the read is unwritten.
+write after read       A write is offered while an older read of its line
+                       has neither delivered nor been forwarded.
+write after write      A write is offered while an older write or scrub of
+                       its line is unwritten.
+age                    An entry has waited more than SCH0.AGE_CAP plus a
+                       slack for its column command. Clocks with its rank
+                       held, with the freeze and, for reads, with the read
+                       hold are not counted.
+=====================  ====================================================
+
+A scrub that meets a queued write of its line is dropped, and whether a
+written entry is still queued is not visible, so a scrub inserted next to
+any write of its line is neither timed nor waited for. A write that may
+have retired in the clock of a rollback is likewise no longer timed. In
+simulation the slack is 4,096 clocks.
+
+6.2.2 AXI Port Rules
+~~~~~~~~~~~~~~~~~~~~
+
+The rules keep the accepted AR and AW bursts in request order. An R beat
+belongs to the oldest open burst of its ID, and a B response to the oldest
+open write burst of its ID. The W beats and the write lines that each
+write burst needs are counted from its length, start address and burst
+type, with no line for a burst answered with SLVERR. The rules are listed
+in the following table.
+
+==============  ==========================================================
+Rule            Broken when
+==============  ==========================================================
+R extra         An R beat is offered for an ID with no open read burst.
+RLAST           RLAST is not set on exactly beat ARLEN of the burst.
+R response      A read burst in error is answered without SLVERR.
+R interleave    An R beat of another ID is offered inside a burst.
+B extra         A B response is offered for an ID with no open write
+                burst.
+B early         A B response is offered before every W beat and every
+                line of its burst has been taken.
+B response      BRESP is SLVERR for a legal burst or OKAY for a burst in
+                error.
+tracking        More than 63 bursts of one kind are open.
+==============  ==========================================================
+
+6.2.3 Proof Environment
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler is proved at the smallest size the module accepts. Inserts
+use two bank groups, bank 0, two rows and two columns, so that lines meet
+and rows conflict, and they follow the arbiter's grant rule on the
+registered free flags. The bank unit is modelled by its open state, which
+follows the accepted candidates, and by free ready hints. A candidate to a
+bank in the matching state whose hint is set is accepted, and each hint of
+each bank is set at least once in every FAIR clocks. Accepted candidates
+appear on the slot bus in the next clock. Forwards are taken in every clock
+with no WR on the slot bus, and lines are returned in issue order 2 to
+RETURN clocks after issue. The configuration is fixed at WR_HI 2, WR_LO 1,
+PAGE_TO 4, FWD_WAIT 2, RETAIN 0, a parity and CRC window of 1 and one read
+retry. There is no rollback, freeze, read hold or rank hold in the proof,
+and scrubs and read-modify-writes occur only in the ECC task.
+
+The age proof uses the bound AGE_CAP + E(FAIR + RETURN) clocks from insert
+for E entries, which allows one ready hint and one line return for every
+entry that may be served first. E counts the entries of both queues, so the
+bound also covers the column commands of the other bus direction that may
+pass a late entry (interface specification, section 6.4). With AGE_CAP 2,
+FAIR 2, RETURN 2 and eight entries the bound is 34 clocks. The proof is
+bounded at 38 clocks and the first insert is in clock 2, so it covers the
+entry inserted in that clock against every request inserted after it,
+which is the case that aging must win. The same harness with no slack
+beyond AGE_CAP fails at clock 8, so the environment does let entries wait
+past the cap.
+
+The AXI port has no size parameter, so it is proved whole, once for reads
+and once for writes with the other direction tied off. The master uses two
+IDs, addresses below 256 bytes, bursts of up to four beats of any size and
+type, holds every request until it is taken, and drives RREADY and BREADY
+freely. The data path returns each requested read line once, in any
+order, tagged with its line address in both halves, and also sends lines
+of other ports. The read proof checks that every beat carries the line and
+half of its address.
+
+6.2.4 Results
+~~~~~~~~~~~~~
+
+The proofs run with ``abc bmc3`` and the cover tasks with yices, all from
+``make formal``. The cover tasks show that the stated depth reaches the
+cases that matter: a forward of a read from an older write of its line
+(clock 7), a write column command (clock 9), two read bursts of one ID
+answered in full (clock 7) and two write bursts of one ID answered
+(clock 7). Times are wall clock on the shared build machine, including
+elaboration. The results are listed in the following table.
+
+=========================  ================  =====  ======  ======  =====
+Property                   Unit              Depth  Engine  Result  Time
+=========================  ================  =====  ======  ======  =====
+pick and order, ECC off    ``scd_sched``     14     bmc3    pass    141 s
+pick and order, ECC on     ``scd_sched``     14     bmc3    pass    84 s
+age bound of 34 clocks     ``scd_sched``     38     bmc3    pass    174 s
+scheduler covers           ``scd_sched``     14     yices   pass    40 s
+R order, RLAST, RRESP,     ``scd_axi_port``  8      bmc3    pass    125 s
+beat data
+B order, count and BRESP   ``scd_axi_port``  8      bmc3    pass    55 s
+read covers                ``scd_axi_port``  8      yices   pass    251 s
+write covers               ``scd_axi_port``  8      yices   pass    145 s
+=========================  ================  =====  ======  ======  =====
+
+Each proof is bounded, so a rule broken only after the stated depth, or
+only at a larger size, is not found by it. The simulations cover the full
+size with rollbacks, scrubs and holds, because the checkers are asserted in
+``tb_sched``, ``tb_axi_port`` and every top-level test (for example
+rd_fault_rmw and scrub_rmw_race).
+
+The replay property of the statement of work (a replayed write lands
+exactly once with no stale read) has no proof yet, as
+``dv/known_issues.txt`` lists.
 
 7 Mutants
 =========
