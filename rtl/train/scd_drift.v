@@ -355,6 +355,12 @@ module scd_drift #(
       if (drift_restart[rank_reg] && busy_reg[rank_reg]) begin
         restart_reg <= 1'b1;
       end
+
+      // A restart withdraws a waiting command. The error unit has already
+      // restored MR3, so an MPR read left waiting would never be accepted.
+      if (drift_restart[rank_reg] && open_measure && !m_mnt_ready) begin
+        mnt_valid_reg <= 1'b0;
+      end
       if (open_measure && (stop_reg == STOP_NONE)) begin
         if (!train_done) begin
           stop_reg <= STOP_TRAIN;

@@ -439,6 +439,29 @@ module tb_drift;
     if (!drift_busy[0]) fail("rank released on drift_restart");
 
     // ------------------------------------------------------------------------
+    // drift_restart with an MPR read waiting: the restored MR3 makes the read
+    // illegal, so it must be withdrawn and the measurement start from PREA
+    // ------------------------------------------------------------------------
+    wait (!drift_busy[0]);
+    wait (drift_busy[0] && mpr[0]);
+    @(negedge clk);
+    freeze = 1'b1;
+    while (!(m_mnt_valid && m_mnt_rank == 1'b0 && m_mnt_cmd == `SCD_CMD_RD)) @(negedge clk);
+    repeat (3) @(negedge clk);
+    entries_before = entries;
+    drift_restart[0] = 1'b1;
+    mpr[0] = 0;
+    @(negedge clk);
+    drift_restart[0] = 1'b0;
+    repeat (2) @(negedge clk);
+    if (m_mnt_valid && m_mnt_cmd == `SCD_CMD_RD) fail("MPR read still waiting after drift_restart");
+    freeze = 1'b0;
+    t0 = cyc;
+    while (entries == entries_before && cyc - t0 < 500) @(posedge clk);
+    if (entries == entries_before) fail("measurement not restarted after drift_restart with a read waiting");
+    if (!drift_busy[0]) fail("rank released on drift_restart with a read waiting");
+
+    // ------------------------------------------------------------------------
     // Training starts during a measurement
     // ------------------------------------------------------------------------
     wait (drift_busy[1] && mpr[1]);
