@@ -7,13 +7,15 @@ Scolecite-DMC Implementation Notes
 
 The precharge candidate is picked in two stages so that the per-bank hit
 summaries and the age-matrix pick do not share one clock. A bank may be
-picked for a precharge when it is open, ``bank_pre_ok`` is set, its rank is
-not held and no candidate on show touches it. It must also have no pending
-hit, unless a late miss of the bus direction has reserved it and no late
-hit still needs it, or its page timeout has expired with no hit and no miss pending. The hit, late
-hit and miss summaries read by the queue picks are those of the previous
-clock. The open state, the ready hint and the candidates on show are those
-of the current clock.
+picked for a precharge when it is open, ``bank_pre_ok`` is set, its rank was
+not held in the previous clock and no candidate on show touches it. It must
+also have no pending hit, unless a late miss of the bus direction has
+reserved it and no late hit still needs it, or its page timeout has expired
+with no hit and no miss pending. The hit, late hit and miss summaries read
+by the queue picks are those of the previous clock. The open state, the
+ready hint and the candidates on show are those of the current clock. The
+offered precharge is still masked with the rank hold of its own clock, so a
+held rank never gets one.
 
 In the clock of the pick the exact permission of every bank, computed from
 the summaries of that clock, is registered beside the picked bank. In the
@@ -41,6 +43,7 @@ Register                Width   Contents
 ``exact_ok_reg``        BANKS   Exact precharge permission of the pick clock
 ``pick_valid_reg``      1       A bank was picked
 ``pick_bank_reg``       BANK_W  The picked bank
+``rank_hold_reg``       RANKS   ``rank_hold`` of the previous clock
 ======================  ======  =============================================
 
 2 Maintenance Request Legality
@@ -96,12 +99,15 @@ Unit                Cells                    Slack, slow   Slack, fast
 ==================  =======================  ============  ============
 
 The row of ``scd_sched`` gives the scheduler before its bus direction logic
-(section 5). With that logic it maps to 244,854 cells and misses the slow
-corner by 14.4 ps on two endpoints, with +883.9 ps at the fast corner. The
-precharge pick path from ``rank_hold`` to ``u_pre.pre_bank`` has -14.4 ps
-(+64 ps before), and the column pick path from ``bank_open`` to
-``m_cas_ap`` has -4.7 ps (+4 ps before). Neither path passes the bus
-direction logic, whose inputs to the queue picks come from registers.
+(section 5). With that logic it mapped to 244,854 cells and missed the slow
+corner on two paths, from ``rank_hold`` through the precharge pick into
+``u_pre.pre_bank`` (-14.4 ps) and from ``bank_open`` through the column
+pick into ``m_cas_ap`` (-4.7 ps), with +883.9 ps at the fast corner.
+Neither path passes the bus direction logic. Both are now cut by a
+register. The precharge pick reads the rank hold of the previous clock
+(section 1), and the auto-precharge flags of every bank are registered
+beside the column pick (``cas_ap_bank_reg``), so that ``m_cas_ap`` is the
+flag of the picked bank. This version has not been synthesized yet.
 
 The worst path of ``scd_bank`` starts at a maintenance bank group input
 (``mnt_bg``) and passes the maintenance legality, the scheduler command

@@ -294,8 +294,7 @@ Signal               Width         Meaning
 ===================  ============  ============================================
 
 Every rollback covers reads, and ``rb_wr_en`` is set only by the alert
-recovery. The scheduler keeps an ``rb_rd_en`` input, which is tied high in
-``scd_top``.
+recovery.
 
 Reads include the merge reads of read-modify-write and scrub entries, and a
 forwarded read is never rolled back. A merged entry whose write has not
