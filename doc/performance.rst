@@ -53,66 +53,106 @@ The lines start with ``BUSMON`` and are printed at the end of
 busy share is counted at the device, so it can differ from the PHY count
 of the ``TARGET`` line by a burst that straddles an edge of the window.
 
-2 Breakdown at the Test Settings
-================================
+2 Bus Direction and Activates
+=============================
 
-``target_random`` programs SCH0.WR_HI 32, WR_LO 8, AGE_CAP 512, SCH1.PAGE_TO
-64 and REF2.POSTPONE 8. Its generator keeps eight requests waiting in front
-of each AXI master, and each master holds up to 32 reads and 32 writes open
-at the port. The breakdown over its 20,000-clock window is listed below
-(``make test``, seed 1).
+The scheduler keeps the data bus in one direction at a time and counts the
+column commands placed since the last turn. Ages are compared only within
+a direction. An entry that passes SCH0.AGE_CAP raises the urgency of its
+own direction, but it turns the bus only once the current direction has
+placed MIN_RUN column commands, and a direction that holds late entries
+keeps the bus until it has placed MIN_RUN column commands. Late entries of
+both directions therefore alternate in runs of MIN_RUN bursts instead of
+turning the bus for every entry that ages. The constants are localparams of
+``scd_sched`` and are not programmable. They are listed in the following
+table.
 
-====================================  ==================  ==================
-Cause                                 Default build, %    Minimal build, %
-====================================  ==================  ==================
-data transfer                         41.1                41.5
-read-to-write turnaround              0.3                 0.3
-write-to-read turnaround              4.5                 3.8
-activate-limited, tFAW or tRRD        40.8                40.8
-row conflict                          6.4                 6.2
-refresh                               0.0                 0.0
-no request open at the ports          0.0                 0.0
-other                                 6.9                 7.5
-====================================  ==================  ==================
+=================  =====  ==================================================
+Constant           Value  Meaning
+=================  =====  ==================================================
+``MIN_RUN``        8      column commands a direction places after a turn
+                          before a late entry of the other direction turns
+                          the bus, and while it holds late entries
+``TAIL_LINES``     4      writes above SCH0.WR_LO that form the tail of a
+                          drain
+``STALL_LIMIT``    16     clocks without a column command after which the
+                          bus turns to the other direction
+=================  =====  ==================================================
 
-Every burst needed its own ACT (no row hits in 8,223 bursts), so the bus
-use is the ACT rate times the tFAW bound of 47.1 percent. The ACTs ran at
-87.5 percent of the tFAW limit in the default build. Each ACT came 1.68 CK
-after the tFAW and tRRD rhythm allowed on average, 1.51 CK of it because the
-ACT went to a bank that was still within tRP of its last precharge or tRC
-of its last ACT. The row conflict share of the table is the same effect
-seen from the bus. The idle time charged to the turnarounds and to late
-column commands mostly overlaps time the next ACT had to wait on tFAW
-anyway, and with tFAW and tRRD charged first the activate share grows from
-40.8 to 41.3 percent. No REF falls in the window, because POSTPONE 8 holds
+The bus turns when any condition of its row in the following table holds.
+A drain starts when the write queue reaches SCH0.WR_HI.
+
+=============  ===========================================================
+Turn           Condition
+=============  ===========================================================
+read to write  A write waits, and either no column command has been placed
+               for STALL_LIMIT clocks, or a late write waits and MIN_RUN
+               column commands have been placed since the turn, or no late
+               read holds the bus and either the write queue is at WR_HI
+               or no read has an open row while a write has one.
+write to read  No write waits, or no column command has been placed for
+               STALL_LIMIT clocks and a read waits, or a late read waits
+               and MIN_RUN column commands have been placed since the
+               turn, or the drain is in its tail, a read waits and no write
+               had an activate candidate or an open row in the previous
+               clock. Otherwise, when no late write holds the bus, a drain
+               ends at WR_LO, and outside a drain the bus turns when a read
+               has an open row and either no write has one or the queue is
+               at WR_LO.
+=============  ===========================================================
+
+A late merge read counts as a late read. The activate candidate comes from
+the queue of the bus direction, and the other queue fills the clocks in
+which it has none. In the tail of a drain the read queue goes first, so that
+rows for the reads are open when the bus turns. A queue off the bus
+direction opens a row only in a bank where the bus direction had no pending
+miss in the previous clock, so that its row cannot hold a bank that the bus
+direction needs. A late miss reserves its bank only while its direction has
+the bus, so a late write miss does not stop younger reads during a read
+run, and a late read miss does not stop younger writes during a drain.
+
+3 Result at the Test Settings
+=============================
+
+``target_random`` programs SCH0.WR_HI 32, WR_LO 8, AGE_CAP 256 (the reset
+value), SCH1.PAGE_TO 64 and REF2.POSTPONE 8. Its generator keeps eight
+requests waiting in front of each AXI master, and each master holds up to
+32 reads and 32 writes open at the port. In the default build it measured
+43.9, 42.0 and 42.8 percent of the data bus on seeds 1 to 3. On seed 1 the
+window held 8,770 bursts and 644 direction switches, and the ACTs ran at
+94.5 percent of the tFAW limit. Nearly every burst needs its own ACT at
+this traffic, so the bus use is close to the ACT rate times the tFAW bound
+of 47.1 percent. No REF falls in the window, because POSTPONE 8 holds
 refresh off for more than the 20,000 clocks while requests are queued.
 
-3 Firmware Settings
+4 Firmware Settings
 ===================
 
 ``target_random_sweep`` brings the controller up again for each setting
 below and runs the traffic of ``target_random`` with it. The traffic, the
 rank and the window are those of ``target_random``. Figures are the data
-bus use over the window (``make test``, seed 1).
+bus use over the window (``target_random_sweep``, default build, seed 1).
+The point named test_settings programs AGE_CAP 512, whereas
+``target_random`` programs the reset value of 256.
 
-====================================  ===========  =====  =====  =======  =======  ========  ===  ==========  ==========
-Setting                               Queue depth  WR_HI  WR_LO  PAGE_TO  AGE_CAP  POSTPONE  FGR  Default, %  Minimal, %
-====================================  ===========  =====  =====  =======  =======  ========  ===  ==========  ==========
-test_settings                         8            32     8      64       512      8         1x   41.1        41.5
-queue_depth_16                        16           32     8      64       512      8         1x   41.3        42.1
-queue_depth_32                        32           32     8      64       512      8         1x   40.6        41.8
-watermarks_40_24                      8            40     24     64       512      8         1x   44.8        45.0
-watermarks_36_28                      8            36     28     64       512      8         1x   44.7        45.1
-watermarks_40_36                      8            40     36     64       512      8         1x   45.1        45.6
-watermarks_40_36_page_to_8            8            40     36     8        512      8         1x   45.4        45.6
-page_to_8                             8            32     8      8        512      8         1x   41.1        41.3
-postpone_0                            8            32     8      64       512      0         1x   39.4        40.1
-watermarks_40_36_postpone_0           8            40     36     64       512      0         1x   40.4        42.8
-fgr_2x_postpone_0                     8            32     8      64       512      0         2x   36.0        38.1
-fgr_4x_postpone_0                     8            32     8      64       512      0         4x   35.9        37.3
-age_cap_256                           8            32     8      64       256      8         1x   23.9        11.4
-watermarks_16_8                       8            16     8      64       512      8         1x   41.1        42.8
-====================================  ===========  =====  =====  =======  =======  ========  ===  ==========  ==========
+====================================  ===========  =====  =====  =======  =======  ========  ===  ============
+Setting                               Queue depth  WR_HI  WR_LO  PAGE_TO  AGE_CAP  POSTPONE  FGR  Bus use, %
+====================================  ===========  =====  =====  =======  =======  ========  ===  ============
+test_settings                         8            32     8      64       512      8         1x   43.5
+queue_depth_16                        16           32     8      64       512      8         1x   43.0
+queue_depth_32                        32           32     8      64       512      8         1x   42.7
+watermarks_40_24                      8            40     24     64       512      8         1x   44.5
+watermarks_36_28                      8            36     28     64       512      8         1x   45.1
+watermarks_40_36                      8            40     36     64       512      8         1x   45.2
+watermarks_40_36_page_to_8            8            40     36     8        512      8         1x   45.6
+page_to_8                             8            32     8      8        512      8         1x   42.6
+postpone_0                            8            32     8      64       512      0         1x   39.9
+watermarks_40_36_postpone_0           8            40     36     64       512      0         1x   42.5
+fgr_2x_postpone_0                     8            32     8      64       512      0         2x   39.2
+fgr_4x_postpone_0                     8            32     8      64       512      0         4x   38.1
+age_cap_256                           8            32     8      64       256      8         1x   43.1
+watermarks_16_8                       8            16     8      64       512      8         1x   43.4
+====================================  ===========  =====  =====  =======  =======  ========  ===  ============
 
 ``target_random`` takes the plusargs below for exploration. The test list
 passes none of them, so ``make test`` measures the test settings.
@@ -131,51 +171,20 @@ Plusarg             Effect
 ==================  ==============================================
 
 Of the fields that keep refresh out of the window, the write drain
-watermarks are the only ones that move the figure. A drain of a few
-writes (WR_LO close to WR_HI) gains about four points in both builds, and seeds 1 to 3 of ``target_random`` with ``+wr_hi=40 +wr_lo=36``
-measured 45.2, 45.6 and 45.3 percent in the default build against 41.1,
-41.6 and 41.3 at the test settings. The queue depth of the generator (4 to
-32), the page timeout (PAGE_TO 0, 1, 8 and 256 were run with
-``target_random`` plusargs) and the age cap above 512 change the figure by
-less than the spread between seeds. Every port already keeps the scheduler
-full, and with auto-precharge on almost every access the page timeout
-rarely closes a row.
+watermarks move the figure most. A drain of a few writes (WR_LO close to
+WR_HI) gains 1.0 to 2.1 points over test_settings. The queue depth of the
+generator, the page timeout and AGE_CAP 256 change the figure by less than
+one point. Every port already keeps the scheduler full, and with
+auto-precharge on almost every access the page timeout rarely closes a row.
 
-Refresh costs 1.4 to 4.7 points once it falls in the window (POSTPONE 0),
-and the 2x and 4x fine-granularity modes cost more than 1x at this traffic,
-because the longer total tRFC and the precharge before every REF outweigh
-the shorter single refresh. POSTPONE is kept at 0 for the
-fine-granularity points, because the DDR4 rank model does not accept the
-scaled postponement (``dv/known_issues.txt``). AGE_CAP at its reset value of
-256 and WR_HI 16 collapse the figure on some seeds (section 5).
+Refresh costs 2.7 to 3.6 points once it falls in the window (POSTPONE 0),
+and the 2x and 4x fine-granularity modes cost 0.7 and 1.8 points more than
+1x at this traffic, because the longer total tRFC and the precharge before
+every REF outweigh the shorter single refresh. POSTPONE is kept at 0 for
+the fine-granularity points, because the DDR4 rank model does not accept
+the scaled postponement (``dv/known_issues.txt``).
 
-The breakdown at the best setting (WR_HI 40, WR_LO 36) is listed below
-next to the test settings (``target_random_sweep``, seed 1).
-
-====================================  ==================  ==================
-Cause                                 Test settings, %    WR_HI 40, WR_LO 36, %
-====================================  ==================  ==================
-data transfer                         41.1                45.1
-read-to-write turnaround              0.3                 0.7
-write-to-read turnaround              4.5                 11.9
-activate-limited, tFAW or tRRD        40.8                31.4
-row conflict                          6.4                 1.9
-refresh                               0.0                 0.0
-no request open at the ports          0.0                 0.0
-other                                 6.9                 9.0
-====================================  ==================  ==================
-
-With drains of four writes the bus turns 586 times in the window instead
-of 220, and the write-to-read share grows to 11.9 percent, but the ACTs run
-at 96.1 percent of the tFAW limit against 87.5 percent, and each ACT comes
-0.64 CK after the rhythm instead of 1.68 CK. The long drain of the test
-settings ends with few writes left in the queue, and their banks are often
-still within tRC of an earlier ACT, so the next ACT often goes to a bank
-that is not ready. Short drains keep at least 36 writes and the reads in
-the candidate set. The turnaround time is hidden behind the tFAW wait, so
-it does not cost bus time at this rate.
-
-4 Stream Target Refresh Count
+5 Stream Target Refresh Count
 =============================
 
 ``target_stream`` measures the first 20,000-clock window, after POSTPONE +
@@ -189,17 +198,17 @@ default     93.9          7                 6
 minimal     93.9          7                 6
 ==========  ============  ================  ============
 
-5 Changes Needed for the Remaining Time
+6 Changes Needed for the Remaining Time
 =======================================
 
 The requirement of 55 percent is above the tFAW bound of one rank for
 uniformly random lines, so no scheduler change reaches it. The cases below
 name what the design would have to change to close the gap to the bound,
-and the two firmware settings that collapse the figure. Each case gives
-the stimulus, the expected behaviour and what was observed with the
-default build at seed 1.
+and a firmware setting that lowers the figure. Each case gives the
+stimulus, the expected behaviour and what was observed with the default
+build at seed 1.
 
-5.1 Row Hits for the 55 Percent Target
+6.1 Row Hits for the 55 Percent Target
 --------------------------------------
 
 Stimulus
@@ -209,48 +218,26 @@ Expected
   to hit an open row, because tFAW allows at most 16/34 = 47.1 percent with
   one ACT per burst.
 Observed
-  No row hit in 8,223 bursts, 41.1 percent. Two queued lines of uniformly
-  random traffic share a row too rarely for any queue depth that the
-  scheduler could hold, so the target can only be met with more than one
-  rank or with traffic that has row locality.
+  43.9 percent. Two queued lines of uniformly random traffic share a row
+  too rarely for any queue depth that the scheduler could hold, so the
+  target can only be met with more than one rank or with traffic that has
+  row locality.
 
-5.2 ACT Candidates at the End of a Write Drain
-----------------------------------------------
-
-Stimulus
-  ``target_random`` at the test settings (SCH0.WR_HI 32, WR_LO 8).
-Expected
-  An ACT at every tFAW and tRRD slot while the queues hold a request to a
-  bank outside tRP and tRC, which is nearly always with 112 queued lines
-  over 16 banks.
-Observed
-  ACTs at 87.5 percent of the tFAW limit, each 1.68 CK past the rhythm on
-  average, of which 1.51 CK waited on tRP or tRC of the chosen bank. With
-  WR_LO 36 the same traffic runs at 96.1 percent with 0.40 CK of bank wait,
-  so the loss comes from drains that run the write queue down to a few
-  entries. The ACT pick would need a candidate from a free bank through the
-  tail of a drain, for example by ending the drain when no queued write has
-  a free bank, or by a deeper lookahead that opens rows for the reads that
-  follow. This is worth about 4 points, as the watermark sweep shows.
-
-5.3 ACT Placement Against the tFAW Rhythm
+6.2 ACT Placement Against the tFAW Rhythm
 -----------------------------------------
 
 Stimulus
-  ``target_random +wr_hi=40 +wr_lo=36``.
+  ``target_random`` at the test settings.
 Expected
   The fifth ACT exactly tFAW (34 CK) after the first whenever a request to
   a free bank is queued.
 Observed
-  The fifth ACT came at 34 CK in 64.6 percent of cases, at 35 CK in 17.9
-  percent and at 36 CK in 6.1 percent. The ACTs ran at 96.1 percent of the
-  tFAW limit, and per ACT 0.42 CK waited on the bank and 0.24 CK had no
-  visible bound. Placing the ACT on the phase at which
-  tFAW expires and offering a second candidate when the first one's bank
-  is busy would recover most of the remaining 3.9 percent of ACT rate,
-  about 1.8 points of bus use.
+  ACTs at 94.5 percent of the tFAW limit. Placing the ACT on the phase at
+  which tFAW expires and offering a second candidate when the first one's
+  bank is busy would recover most of the remaining 5.5 percent of ACT rate,
+  about 2.6 points of bus use.
 
-5.4 Column Commands After tRCD
+6.3 Column Commands After tRCD
 ------------------------------
 
 Stimulus
@@ -258,40 +245,21 @@ Stimulus
 Expected
   A RD or WR at ACT + tRCD when the data bus and tCCD allow it.
 Observed
-  5.0 percent of the window is idle while the next column command could
-  already have been placed, typically one to four CK after tRCD
-  expired. At the present ACT rate this time overlaps the tFAW wait of the
-  next ACT and costs no bus use, but it will once ACTs reach the tFAW
-  limit.
+  The monitor charges idle CK to column commands placed later than their
+  bounds allowed (section 1). This time overlaps the tFAW wait of the next
+  ACT while ACTs run below the tFAW limit, and it costs bus use as they
+  approach it.
 
-5.5 AGE_CAP at Its Reset Value
-------------------------------
-
-Stimulus
-  ``target_random +age_cap=256``, the reset value of SCH0.AGE_CAP. The
-  testbench programs 512.
-Expected
-  About the bus use of AGE_CAP 512, because the age cap only bounds the
-  wait of old requests.
-Observed
-  8.9, 10.1 and 9.8 percent on seeds 1 to 3 (23.9 percent in the sweep), ACTs
-  at 19 percent of the tFAW limit, each 38.7 CK past the rhythm on average,
-  33.4 CK of it on tRP or tRC of the chosen bank, and 59.6 percent of the
-  window with a column command placed after every visible bound. Requests
-  to one bank appear to be served one at a time while other banks stay
-  idle. This is listed as ``weakness:age_cap_collapse`` in
-  ``dv/known_issues.txt``.
-
-5.6 Write Watermarks of 16 and 8
---------------------------------
+6.4 AGE_CAP Below the Reset Value
+---------------------------------
 
 Stimulus
-  ``target_random +wr_hi=16 +wr_lo=8``.
+  ``target_random +age_cap=64``.
 Expected
-  About 41 percent, as with the other watermarks below 40.
+  About the bus use at the reset value, because the age cap only bounds
+  the wait of old requests.
 Observed
-  6.4 percent on seed 1 (41.7 and 41.0 on seeds 2 and 3), with 632
-  direction switches in the window and ACTs at 13.5 percent of the tFAW
-  limit. The ACTs waited 49 CK each on average for tRP or tRC of their
-  bank, most of them going to the bank that the previous access had just
-  closed. This is listed as ``weakness:wr_hi_16_collapse``.
+  Every queued entry is late, the bus directions alternate in runs of
+  MIN_RUN column commands, and each write run empties the write queue down
+  to writes whose banks are busy. The loss and the figure for AGE_CAP 128
+  are listed as ``weakness:age_cap_64`` in ``dv/known_issues.txt``.
