@@ -429,10 +429,10 @@ elaboration. The results are listed in the following table.
 =========================  ================  =====  ======  ======  =====
 Property                   Unit              Depth  Engine  Result  Time
 =========================  ================  =====  ======  ======  =====
-pick and order, ECC off    ``scd_sched``     14     bmc3    pass    141 s
-pick and order, ECC on     ``scd_sched``     14     bmc3    pass    84 s
-age bound of 34 clocks     ``scd_sched``     38     bmc3    pass    174 s
-scheduler covers           ``scd_sched``     14     yices   pass    40 s
+pick and order, ECC off    ``scd_sched``     14     bmc3    pass    61 s
+pick and order, ECC on     ``scd_sched``     14     bmc3    pass    52 s
+age bound of 34 clocks     ``scd_sched``     38     bmc3    pass    93 s
+scheduler covers           ``scd_sched``     14     yices   pass    24 s
 R order, RLAST, RRESP,     ``scd_axi_port``  8      bmc3    pass    125 s
 beat data
 B order, count and BRESP   ``scd_axi_port``  8      bmc3    pass    55 s
