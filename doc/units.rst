@@ -502,7 +502,7 @@ sequence that has already requested its PREA runs to its end, and training
 waits for it before the PREA of its step, so that the REF is not kept
 behind the step's mode.
 
-Training takes the inputs listed in the following table from the other units.
+Training takes the inputs listed in the following table.
 
 =====================  ===========  ===========================================
 Signal                 From         Use
