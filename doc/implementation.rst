@@ -92,7 +92,8 @@ Unit                Cells                    Slack, slow   Slack, fast
 ==================  =======================  ============  ============
 ``scd_sched``       247,473                  +4 ps         +883 ps
 ``scd_bank``        48,654                   +7 ps         +535 ps
-``scd_datapath``    107,038 and 10 macros    -658 ps       +590 ps
+``scd_datapath``    108,314 and 10 macros    +416 ps       +844 ps
+``scd_axi_port``    61,593 and 8 macros      +190 ps       +1,023 ps
 ``scd_dfi``         23,480 and 15 macros     +901 ps       +1,346 ps
 ``scd_err``         41,192                   +551 ps       +787 ps
 ``scd_train``       44,878                   +502 ps       +763 ps
@@ -113,10 +114,15 @@ The worst path of ``scd_bank`` starts at a maintenance bank group input
 (``mnt_bg``) and passes the maintenance legality, the scheduler command
 placement and the activate load value before it reaches a bank timer.
 
-``scd_datapath`` fails at the slow corner with 4,401 endpoints. All but one
-run from the read word inputs (``s_rword_valid``) through the read tag
-tracking into the merge push data of the read path, and the other runs from
-the tag queue head to ``fwd_ready``.
+The worst path of ``scd_datapath`` runs from the head pointer of the read
+tag walk (``u_tag``) through ``word_busy`` and the forward handshake to
+``fwd_ready``. The worst path between registers runs from the same pointer
+through the walk into the merge push data of the ECC output register
+(+427 ps), and the worst path from the read word inputs ends at the kind
+field of the ECC output register (+605 ps). The worst path of
+``scd_axi_port`` runs from ``rret_slot`` through the bypass decision into
+``has_pred_reg``. The R outputs are driven by the R register and are not
+among the 1,000 worst endpoints.
 
 The whole design was synthesized at full size with ``make synth`` and the
 same constraints, on the tree before the last error unit, AXI port and
@@ -134,7 +140,9 @@ read return bypass runs from the read data register of ``u_rd`` through
 the AXI ports' R channel to the output ports (-755 ps with the 30 % output
 budget) and to the ports' reorder buffers (up to -330 ps). The read tag head
 pointer of ``u_tag`` reaches the merge push data of ``u_rd`` through 63
-levels (-706 ps). Neither path is pipelined yet.
+levels (-706 ps). Both paths have since been shortened by the ECC output
+register and the port R register (section 7), and the whole design has not
+been synthesized again.
 
 5 Bus Direction
 ===============
@@ -177,3 +185,268 @@ Module                  Contents
 ``scd_train_sample``    Samples of a point, outstanding training reads
 ``scd_train_result``    Walk of the result registers and the PDA devices
 ======================  =======================================================
+
+7 Read Return Pipeline
+======================
+
+The word walk of the data path decides in one clock whether a line is
+complete and may be released. After the DFI input register the line
+passes two registers on its way to R, the ECC output register of the data
+path and the R register of its port. The table below gives the clock of
+each step for a line whose fourth word reached the DFI inputs
+in clock ``k``.
+
+=========  =====================================================================
+Clock      Step
+=========  =====================================================================
+``k``      Fourth word at the DFI inputs
+``k + 1``  Word walk, release, DBI removal and SECDED decode, ECC output register
+``k + 2``  ``rret_valid``, ROB write, and the bypass into the R register
+``k + 3``  First R beat on ``s_axi_rvalid``
+=========  =====================================================================
+
+The R register adds one clock to the idle read. With it, ``target_latency``
+measured 11.5 clocks beyond CL for the first R beat of an idle page-hit read
+(default build), within the limit of 12.
+
+7.1 Word Walk and Release
+-------------------------
+
+The word walk checks each of the four phases of a clock against the head
+and next read records. The window compares of both records (first word
+due, start window open, start window closed) are made for every phase
+ahead of the walk, so the walk only steers between their results and
+carries the burst count and the record select from phase to phase.
+
+The line data does not wait for the walk. Only the head can complete a
+line, and its remaining words are contiguous from phase 0, so the window
+of four words that forms the line follows from ``count_reg`` alone (the
+line ends at phase ``3 - count_reg``). The released line is the queue head
+when an older record waits (``rel_exists``) and the window otherwise. Both
+selects are registers, so the words reach DBI removal and the SECDED
+decode in parallel with the walk, and only ``rel_valid`` depends on the
+walk.
+
+The line queue writes its free entry at the write pointer in every clock.
+A push only moves the pointer, so the late push decision drives no data
+enable.
+
+7.2 ECC Output Register
+-----------------------
+
+The data registers of the ECC output stage (``rret_data``, ``rret_port``,
+``rret_slot``, the ECC flags and syndromes, and the raw training data) are
+loaded from the released line in every clock in which a release is
+possible (``rel_busy``). ``rel_busy`` is set when the parity window of the
+oldest unreleased record has passed and either that record holds a line in
+the queue or, with no older record waiting, a read word arrives. It is
+computed from registers, the read word valids and ``err_now``, and every
+release falls in a clock with ``rel_busy``. The valid registers
+(``rret_valid``, ``rd_done_valid``, the merge push and ``mrd_valid``)
+follow the walk.
+
+A forward or failed read takes the output register only in a clock
+without ``rel_busy``, and a forward whose buffer data lands in a clock with
+``rel_busy`` waits in the hold register. ``fwd_ready`` is withheld while
+forward data is in flight and a read word arrives or an older record waits
+(``word_busy``), which covers ``rel_busy`` without the parity window
+compare. The merge push data is the ECC output register, and its valid is
+registered beside it.
+
+7.3 Port R Register
+-------------------
+
+Each port drives R from its own register (``r_valid_reg``, ``r_beat_reg``).
+A beat enters it when it is free or taken in that clock and nothing older
+waits, and enters the two-beat hold queue otherwise. A beat is issued from
+the ROB only while the R register, the hold queue and the stage register
+together hold at most two beats, so R may stall at any time without loss,
+and a port with R always ready sends one beat per clock.
+
+The pick of the next burst reads registers only. A line written in a
+clock makes its burst ready in the next clock. With no burst picked and
+no beat staged or held, the line that completes a burst at its first slot
+is bypassed. Its first beat enters the R register from the data path
+register in parallel with the ROB write, and the burst continues from the
+ROB. The table below lists the registers of the port's return path.
+
+=====================  =========  ============================================
+Register               Width      Contents
+=====================  =========  ============================================
+``stage_valid_reg``    1          ROB read in flight
+``r_valid_reg``        1          R beat on show
+``r_beat_reg``         BEAT_W     RID, RDATA, RRESP and RLAST on show
+``u_hold_fifo``        2 beats    Beats that R has not taken, oldest first
+=====================  =========  ============================================
+
+A new burst of an ID records the tail burst of that ID as its predecessor
+whether or not the tail retires in the same clock, and only ``has_pred`` is
+cleared for a retiring predecessor, so ``pred_reg`` does not wait for the
+issue decision.
+
+8 Place and Route
+=================
+
+Each unit is placed and routed alone on ASAP7 by the stock OpenROAD flow,
+from the configuration and constraints that synthesis uses, at 2,500 ps.
+``make pnr`` runs the units of ``PNR_TOP`` one after the other, by default
+``scd_err`` and ``scd_dfi``, the two units under 40,000 cells, which are
+placed whole. Each unit goes through synthesis, floorplan, placement, clock tree synthesis, global and detailed routing and
+fill, and the routed layout is then checked. The run fails when any check
+of any unit fails or cannot be evaluated.
+
+.. code-block:: sh
+
+   make pnr NUM_CORES=3                  # scd_err and scd_dfi
+   make pnr PNR_TOP=scd_err NUM_CORES=3
+
+The layouts go to ``build/pnr``, one folder per unit under ``results``,
+``reports`` and ``logs``. A run at reduced size adds ``PNR_PARAMS``, the
+parameter and value pairs of the unit, and goes to its own ``reduced``
+folder, so it does not overwrite the full-size layout.
+
+.. code-block:: sh
+
+   make pnr PNR_TOP=scd_bank PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2" NUM_CORES=3
+
+8.1 Flow Settings
+-----------------
+
+The flow keeps its defaults except for the settings in the table below.
+Every port keeps the input and output delays of the synthesis constraints,
+30 % of the period as maximum and 50 ps (inputs) or 20 ps (outputs) as
+minimum.
+
+======================  ==========  ==========================================
+Setting                 Value       Reason
+======================  ==========  ==========================================
+``CORE_UTILIZATION``    40 %        Room for hold buffers and routing
+``PLACE_DENSITY``       0.60        Platform default, kept
+``MACRO_PLACE_HALO``    2 um        Register file macros of ``scd_dfi``
+``HOLD_SLACK_MARGIN``   20 ps       Margin for extraction after routing
+======================  ==========  ==========================================
+
+Hold is repaired after clock tree synthesis and again after global routing
+against the estimated wires. The 20 ps margin covers the difference
+between those estimates and the extracted parasitics of the sign-off
+timing.
+
+8.2 Checks
+----------
+
+The checks below are made on the routed layout (``5_route.odb``) by
+``syn/pnr_check.tcl``, and on its netlist by ``syn/pnr_xreset.sh``.
+
+=========================  ====================================================
+Check                      Pass rule
+=========================  ====================================================
+Unrouted nets              No signal net with two or more pins lacks a wire
+Router DRC                 Last violation count of the detailed router is 0
+Setup slack, WC and BC     Worst slack at least 0, extracted parasitics
+Hold slack, WC and BC      Worst slack at least 0, extracted parasitics
+Reset from X               No output bit X or Z after reset
+=========================  ====================================================
+
+Timing uses the parasitics that OpenRCX extracts with the platform's rules,
+with propagated clocks. The slow corner (WC) reads the SS libraries and
+the fast corner (BC) the FF libraries, with the Liberty views of the RAM
+macros at both. A corner without any timed path, or a missing extraction
+rule file, fails its checks. Every check's value and result is written to
+``reports/asap7/<unit>/base/pnr_check.txt``, with the worst failing paths
+by start and end point, and full reports of the worst setup and hold paths
+are written beside it.
+
+For the reset check the routed netlist is simulated in Icarus with the
+ASAP7 cell models and models of the RAM macros. Every register and RAM
+starts at X, every input other than the clock is held at 0 and ``rst_n``
+is held low for 16 clocks. Every output bit is then sampled on each of the
+next 8 clocks and must be 0 or 1.
+
+The reset check was also run on the synthesized netlists
+(``1_2_yosys.v``) of ``scd_err`` (69 ports besides the clock and reset)
+and ``scd_dfi`` (46, with its 15 register file macros), and both pass.
+With ``rst_n`` held high from the start instead, 256 output samples of
+``scd_err`` stay unknown, so the check does see X.
+
+.. code-block:: sh
+
+   bash syn/pnr_xreset.sh build/pnr/results/asap7/scd_err/base/1_2_yosys.v scd_err build/pnr/xreset_synth
+
+The platform's register file models do not compile in Icarus, so the check
+uses ``syn/scd_asap7_macro_sim.v``. Its macros hold ``rdata_out`` while
+``ren_in`` is low, as the RAM wrapper assumes, take the write mask, and
+turn the array or the read word to X on an unknown enable or address.
+
+8.3 Results
+-----------
+
+The table below gives the state of each layout. Only ``scd_err`` was
+started. Its detailed routing had not finished when the results were
+collected, so the slack shown is that of global routing, with estimated
+wires and propagated clocks, and not the sign-off slack of
+``pnr_check.txt``. No unit has yet passed ``make pnr``.
+
+================  =========  ==========  ===========  ===========  ===========
+Unit              Instances  Die (um)    Utilization  Setup        Hold
+================  =========  ==========  ===========  ===========  ===========
+``scd_err``       24,532     88.5 x      41.0 %       +214.5 ps    +39.9 ps
+                             88.5
+================  =========  ==========  ===========  ===========  ===========
+
+The instance count is that after clock tree synthesis, with its 1,397 hold
+buffers, and the slack is the worst of both corners. Synthesis, floorplan, placement
+and clock tree synthesis of ``scd_err`` took 14 minutes with ``NUM_CORES=3``, and global routing took
+21 minutes, 17 of them in pin access. Detailed routing repeats the pin
+access and then ran with about 1.1 cores. Its first
+iteration ended after 85 minutes with 9,050 violations (most of them
+end-of-line keep-out on M2) left for the later iterations to repair, and the run was
+stopped in the second iteration, so the checks of section 8.2 have not run
+on any routed layout. The run is started with:
+
+.. code-block:: sh
+
+   nice make pnr PNR_TOP=scd_err NUM_CORES=3
+
+After clock tree synthesis 1,407 endpoints failed hold by up to 142 ps
+before repair. The endpoints that the repair reported were registers of
+``u_regs`` (``cfg_*``), ``u_hist``, ``u_seq``, ``u_rd`` and the alert synchronizer. The repair closed them with 20 ps margin at a cost of 3.5 % of the cell area and no
+setup violation. Global routing reported no setup or hold violation at
+either corner after its own repair.
+
+The fast-corner (FF) libraries of the platform hold combinational arcs on
+the XOR2, XNOR2 and HAxp5 cells that the slow-corner (SS) libraries lack,
+and OpenSTA warns about each (STA-1111). Every arc of the slow libraries
+has its fast counterpart, so the extra arcs are not used and the fast
+corner is timed from the FF libraries throughout.
+
+8.4 Units Not Run
+-----------------
+
+``scd_dfi`` was synthesized (23,495 cells and 15 ``fakeregfile_32x46``
+macros) but not placed, because it waits for the layout of ``scd_err``.
+
+The other units have more than 40,000 cells at full size and would be
+placed and routed at a reduced size with ``PNR_PARAMS``. The table below
+gives the parameters of the reduced runs and the cell counts that
+synthesis gave for them on an earlier tree. None of them was placed.
+
+================  =====================================  =============
+Unit              ``PNR_PARAMS``                         Cells
+================  =====================================  =============
+``scd_bank``      ``RANKS 1 BANKS_PER_GROUP 2``          23,402
+``scd_train``     ``RANKS 1``                            43,111
+``scd_datapath``  ``RD_ENTRIES 16 WR_ENTRIES 12``        87,137
+``scd_sched``     ``RANKS 1 BANKS_PER_GROUP 2``          not run
+                  ``RD_ENTRIES 16 WR_ENTRIES 12``
+================  =====================================  =============
+
+``scd_train`` has no parameter that brings it under 40,000 cells, because
+its sweep engine (``u_sweep``, 24,302 cells) and register block
+(``u_regs``, 16,480 cells) do not depend on the rank count. It would be run
+unit by unit instead, with ``PNR_TOP=scd_train_sweep`` and
+``PNR_TOP=scd_train_regs``, whose ports then carry the 30 % port budgets of
+the constraints. ``scd_datapath`` stays above 40,000 cells with 16 read and
+12 write entries, because the read tag tracking (``u_tag`` with its line
+queue, 38,660 cells) and the read-modify-write line queue (20,063 cells)
+remain large, and it would also be run unit by unit. The reduced synthesis
+of ``scd_sched`` has not been run.
