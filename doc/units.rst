@@ -98,7 +98,9 @@ training (section 15).
 
 Each maintenance source drives one request (``mnt_valid``, command, rank,
 bank group, bank, address, tag) and holds it until ``mnt_ready``, which the
-bank unit drives combinationally in the clock it places the command. Sources
+bank unit drives combinationally in the clock it places the command. The
+one exception is drift, which withdraws a waiting request on
+``drift_restart`` (section 15). Sources
 are served in the priority order error recovery, initialization, urgent
 refresh (``mnt_ref_urgent``), training, drift, scheduler candidates, and
 refresh that is not urgent. At most one maintenance command is placed per
@@ -213,10 +215,15 @@ The data path removes DBI, decodes SECDED, and registers the line in its
 ECC output register once it is released (section 13). In the next clock
 ``rret_valid`` shows the line with its port, reorder slot and poison bit,
 and the owning port must write it. ``rd_done_valid`` names the read entry
-at the same time. A read-modify-write read is merged into its write buffer
-slot instead, and a scrub read is corrected there, after which
-``rmw_done_valid`` names the write entry, with ``rmw_done_keep`` clear for a
-scrub that found no correctable error.
+at the same time. The data of ``rret_*`` and ``mrd_*`` may change in a
+clock without its valid and must be read only with it. A read-modify-write
+read is merged into its write buffer slot instead, and a scrub read is
+corrected there, after which ``rmw_done_valid`` names the write entry, with
+``rmw_done_keep`` clear for a scrub that found no correctable error.
+
+Each AXI port drives R from a register. The first R beat of a line that
+arrives while the port has nothing else to send is on R in the clock after
+``rret_valid``.
 
 9 Forwarding
 ============
@@ -465,9 +472,13 @@ which then drops a pending exit of that rank. ``init_redo_valid`` during
 the MRS, ZQCL or ZQ wait steps of the power-up sequence sends the sequence
 back to the MRS step of ``init_redo_index``, rank 0 first, and MRS, ZQCL,
 tDLLK and tZQinit follow again. Outside those steps it has no effect.
-Training restarts its step from PREA without counting a retry, and drift
+Training restarts its step from PREA without counting a retry. Drift
 restarts its measurement from PREA with the rank still held, because the
-error unit has already restored the mode register.
+error unit has already restored the mode register. A maintenance command
+that drift has raised and that is not yet accepted when ``drift_restart[r]``
+arrives is withdrawn in the next clock, because the restored MR3 can leave
+the rank out of MPR mode and the bank unit would then never accept a
+waiting MPR read.
 
 ``sw_redo_valid`` is raised in the clock of the parity rollback for the last
 software MRS of the parity window when that MRS sets a mode bit (MR3 A2 or
