@@ -22,6 +22,14 @@ runs the lists below and prints ``N passed, N failed``. Tests named in
 ``dv/known_issues.txt`` still run, and their failures are reported as known
 rather than counted.
 
+Every unit and top-level test build is made with ``--coverage-line`` and
+``--coverage-user`` (section 8). The generated C++ of the top-level builds
+and of tb_bank, tb_scrub, tb_drift and tb_train is compiled at ``-O1``,
+because their runs are long enough to repay it, and that of the other unit
+testbenches at ``-O0``. The level is chosen per build by ``vmake_for`` in
+``dv/scripts/vflags.sh``. The Verilator runtime is compiled at ``-O1`` in
+every build, and the compiler cache lives in ``$BUILD/ccache``.
+
 2 Unit Tests
 ============
 
@@ -104,6 +112,10 @@ scd_train_sweep_checker     results written only from accepted windows
 scd_train_win_checker       window acceptance rules
 scd_drift_checker           one-tap limit, held rank, release outside MPR
                             mode
+scd_sched_order_checker     scheduler pick, order and age rules (section 6.2)
+scd_axi_order_checker       AXI port response order and count rules
+                            (section 6.2)
+scd_cover_*                 no assertions, the cover points of section 8.2
 ==========================  ===================================================
 
 Rolled-back reads are not checked by ``scd_err_top_checker``, because the
@@ -186,6 +198,26 @@ target_random            both     random 2:1 traffic target, with the data
 target_random_sweep      both     the traffic of target_random after a fresh
                                   bring-up for each of 14 firmware settings
 target_latency           default  idle page-hit read latency target
+cover_axi_bursts         both     every WRAP length from both halves of a
+                                  line, INCR over a 4 KB page, 40 write
+                                  bursts on one port with B held back,
+                                  exclusive reads and writes
+cover_refresh_pullin     both     REF2.PULLIN 4 over 12 idle tREFI, then
+                                  traffic
+cover_refresh_postpone   both     a queue that never empties on rank 0 for
+                                  12 tREFI
+cover_sr_idle            both     three self-refresh entries on idle time
+                                  (FEATURE.SR_IDLE), each left by a read
+cover_dfi_update         both     controller and PHY updates under traffic
+                                  and idle, no command or data while an
+                                  update is acknowledged
+cover_replay_limit       default  ERR_LIMIT.REPLAY 1 and one write CRC error
+cover_sched_age          both     SCH0.AGE_CAP 24 under random traffic
+cover_alert_drift        default  parity errors on two drift MPR reads, then
+                                  the measurement restarts
+cover_alert_train        default  a parity error on an MPR read of training
+cover_drift_urgent       default  tREFI of 2,400 CK with the longest drift
+                                  measurement
 =======================  =======  ==========================================
 
 The cases of the protocol models (Protocol Models, section 5) are covered
@@ -205,7 +237,8 @@ Model case    Test
 6.3, item 2   alert_par_crc
 ============  ================================================
 
-Every top-level test passes in the builds that run it (``make test``).
+A test that fails in a build that runs it is listed in
+``dv/known_issues.txt`` with its reason.
 
 4 Targets
 =========
@@ -222,16 +255,15 @@ qualifies. The acceptance runs print ``alert_1rank_util_loss`` and
 5 Planned Tests
 ===============
 
-The cases below have no top-level test yet.
+The cases below have no passing top-level test yet.
 
-* A parity alert during a drift measurement and during a training step. The
-  unit testbenches of the error unit, training and drift cover the restart
-  at their ports.
-* An urgent refresh during a drift measurement at top level, covered today
-  by the drift unit testbench.
-* INT_STATUS.REPLAY_LIMIT under repeated device failures. ``int_sources``
-  leaves out REPLAY_LIMIT, ALERT_STUCK and RD_FATAL, and of these
-  ``alert_stuck`` raises ALERT_STUCK and ``rd_persistent`` raises RD_FATAL.
+* A parity alert during a drift measurement (``cover_alert_drift``) and an
+  urgent refresh during a drift measurement (``cover_drift_urgent``). Both
+  tests are listed in ``dv/known_issues.txt``, and the drift unit
+  testbench covers both cases at the unit's ports.
+* The masks and clears of INT_STATUS.REPLAY_LIMIT, ALERT_STUCK and
+  RD_FATAL, which ``int_sources`` leaves out. The sources themselves are
+  raised by ``cover_replay_limit``, ``alert_stuck`` and ``rd_persistent``.
 
 6 Formal Proofs
 ===============
@@ -557,3 +589,231 @@ eqy sat strategy is not used, because it proved a copy of ``scd_err_hist``
 whose ``rank_sleep`` stays low after SRE equivalent to the original, a
 change that ``equiv_induct`` reports. The proofs take 1 second (M38), 25
 seconds (M34), 70 seconds (M13) and 175 seconds (M16).
+
+8 Coverage
+==========
+
+8.1 Collection
+--------------
+
+Every unit and top-level test build is made with ``--coverage-line`` and
+``--coverage-user``, and every run writes its data to
+``$BUILD/coverage/data`` (``+verilator+coverage+file``). A failed run
+writes no data. ``make coverage`` builds nothing. It checks that every run
+of ``make test`` left its data, merges the files with
+``verilator_coverage`` into ``$BUILD/coverage/merged.dat`` and
+``coverage.info`` (lcov), and prints the covered lines and branches of each
+RTL file and the hit count of each cover point. It fails when one of the
+goals below is missed.
+
+=========================  =====================================================
+Figure                     Goal
+=========================  =====================================================
+RTL lines                  90 percent of the lines of ``rtl/``
+RTL branches               90 percent of the branch points of ``rtl/``
+Cover points               every cover point of section 8.2 hit at least once,
+                           or listed as ``check:cover_<name>`` in
+                           ``dv/known_issues.txt``
+=========================  =====================================================
+
+A line counts once however many instances and builds contain it, and is
+covered when any point on it was hit. A cover point is summed over
+instances and builds. The mutant builds carry no coverage.
+
+Exclusions are listed with their reasons in ``dv/coverage_waivers.txt``.
+``dv/scripts/waivers.sh`` turns the list into a Verilator configuration
+file of ``coverage_off`` lines before the test builds, so the RTL carries
+no pragma. A waiver names a whole file pattern, a function up to its
+``endfunction`` or one line by its exact text, and a waiver that matches
+nothing or more than one place stops ``make test``. The testbench, the
+models and the checkers (``dv/*``) are excluded from line coverage, and
+their cover points are still counted. The constant functions of
+``scd_secded_enc`` and ``scd_secded_dec`` are waived, because they run only
+at elaboration to set the ``COVER`` and ``POSITION`` parameters, and the
+rest of both modules is continuous assignments, on which Verilator places
+no line or branch point.
+
+8.2 Cover Points
+----------------
+
+The cover points of the test plan are cover properties labelled
+``cover_<name>``, clocked on ``clk`` with ``disable iff (!rst_n)``. They
+read only the top-level ports or the unit ports of the unit interfaces
+document. The checkers are bound by ``dv/tb/scd_tb_cover_bind.sv`` into
+both top-level builds and are listed in the following table.
+
+=======================  ==================  ========  =========================================
+Checker                  Bound to            Points    Signals
+=======================  ==================  ========  =========================================
+scd_cover_axi            ``scd_top``         16        AXI ports of all four ports, ``rst_n``,
+                                                       ``s_apb_psel``
+scd_cover_dfi            ``scd_top``         4         DFI update handshakes, PHY tap port, APB
+scd_cover_arb            ``scd_arb_map``     4         line requests, insert, request information
+scd_cover_sched          ``scd_sched``       13        insert, candidates and accepts, forwards
+scd_cover_refresh        ``scd_refresh_pm``  12        slot bus, refresh configuration,
+                                                       ``sr_req``, drift hold and abort
+scd_cover_err            ``scd_err``         13        ``alert_n``, slot bus, rollback, read
+                                                       faults, recovery requests, interrupts
+scd_cover_datapath       ``scd_datapath``    7         ECC events, write beats, read words
+=======================  ==================  ========  =========================================
+
+Some points need history that no single port shows. The checkers keep it
+themselves from the same ports, as follows.
+
+* A page hit is a column command to a bank that has had a column command
+  since its ACT. A conflict is an ACT to another row within 32 clocks of the
+  scheduler's PRE or auto-precharge of that bank, and a miss is any other
+  ACT.
+* Queue depths for the write drain are inserts less accepted column
+  commands at the scheduler ports. A drain entry is a read-to-write turn at
+  a depth of at least SCH0.WR_HI with reads queued, and an exit is a
+  write-to-read turn at a depth of at most SCH0.WR_LO with writes left.
+  Rollbacks make the depths low, so they only steer the points.
+* The age of a column command is counted from the insert of its entry
+  (``rd_free_idx`` or ``wr_free_idx``) to the accepted command with that
+  entry in ``m_cas_tag``.
+* The refresh debt of a rank counts tREFI intervals (divided by the
+  fine-granularity factor) from its first REF against the REFs placed
+  since, restarting at self-refresh. An on-time REF is placed at a debt of
+  1, so ``postponed_k`` means a debt of k + 1. A REF placed on an idle rank
+  with REF2.PULLIN set, no debt and more than a quarter interval left
+  before the next one falls due is pulled in.
+* A scrub and a partial write of one line race when their inserts are at
+  most 64 clocks apart.
+* An alert belongs to a read-to-write turn when its first low sample is at
+  most 32 clocks after the turn's first WR, and a refresh was due when a
+  REF follows within 512 clocks.
+
+The cover points are listed below by feature, with the tests that hit each
+most often in a run of the top-level list in both builds.
+
+======================================  ============  ==============================================  ==========================
+Name                                    Feature       Shows                                           Test
+======================================  ============  ==============================================  ==========================
+cover_axi_wrap_2                        AXI           WRAP burst of 2 beats accepted                  drift_ramp
+                                                                                                      reg_apply
+cover_axi_wrap_4                        AXI           WRAP burst of 4 beats accepted                  drift_ramp
+                                                                                                      random_mixed_2rank
+cover_axi_wrap_8                        AXI           WRAP burst of 8 beats accepted                  drift_ramp
+                                                                                                      alert_two_parity
+cover_axi_wrap_16                       AXI           WRAP burst of 16 beats accepted                 cover_axi_bursts
+cover_axi_wrap_upper_write              AXI           WRAP write of 4 or more beats from the upper    drift_ramp
+                                                      half of a line                                  reg_apply
+cover_axi_incr_page                     AXI           INCR burst over a whole 4 KB page               cover_axi_bursts
+cover_axi_narrow                        AXI           AxSIZE below the bus width (SLVERR)             random_mixed_2rank
+                                                                                                      slverr_cases
+cover_axi_cross_4k                      AXI           INCR burst crossing a 4 KB boundary (SLVERR)    random_mixed_1rank
+                                                                                                      random_mixed_2rank
+cover_axi_exclusive                     AXI           exclusive read or write accepted                drift_ramp
+                                                                                                      alert_two_parity
+cover_axi_aw_stall                      AXI           AWVALID held with AWREADY low                   cover_axi_bursts
+cover_axi_w_stall                       AXI           WVALID held with WREADY low                     drift_ramp
+                                                                                                      target_random_sweep
+cover_axi_ar_stall                      AXI           ARVALID held with ARREADY low                   target_random_sweep
+                                                                                                      drift_ramp
+cover_axi_r_stall                       AXI           RVALID held with RREADY low                     drift_ramp
+                                                                                                      random_mixed_1rank
+cover_axi_b_stall                       AXI           BVALID held with BREADY low                     cover_axi_bursts
+                                                                                                      drift_ramp
+cover_arb_four_ports                    AXI           all four ports request a line in one clock      drift_ramp
+                                                                                                      target_random_sweep
+cover_arb_urgent                        AXI           urgent line inserted (AxQOS at or above the     drift_ramp
+                                                      threshold)                                      reg_apply
+cover_reset_mid_traffic                 Reset         reset applied while a channel is active         reset_mid_traffic
+cover_reset_first_access                Reset         AXI or APB request in the first clock after     reset_mid_traffic
+                                                      reset
+cover_sched_page_hit                    Scheduler     second column command to an open row            target_stream
+                                                                                                      drift_ramp
+cover_sched_page_miss                   Scheduler     ACT to a bank that was closed                   target_random_sweep
+                                                                                                      drift_ramp
+cover_sched_page_conflict               Scheduler     PRE of an open row, then ACT of another row     target_random_sweep
+                                                                                                      alert_accept_2rank
+cover_sched_auto_precharge              Scheduler     column command with auto-precharge              target_random_sweep
+                                                                                                      alert_accept_1rank
+cover_sched_drain_enter                 Scheduler     write drain started at the WR_HI watermark      target_random_sweep
+                                                                                                      drift_ramp
+cover_sched_drain_exit                  Scheduler     write drain left at the WR_LO watermark         target_random_sweep
+                                                                                                      alert_accept_1rank
+cover_sched_read_to_write               Scheduler     read-to-write turnaround on one rank            target_random_sweep
+                                                                                                      drift_ramp
+cover_sched_write_to_read               Scheduler     write-to-read turnaround on one rank            target_random_sweep
+                                                                                                      drift_ramp
+cover_sched_age_cap                     Scheduler     column command of an entry older than AGE_CAP   drift_ramp
+                                                                                                      target_random_sweep
+cover_sched_raw_forward                 Scheduler     read after write served from the write buffer   drift_ramp
+                                                                                                      partial_write_masks
+cover_sched_rank_switch                 Scheduler     column commands alternate between ranks         alert_accept_2rank
+                                                                                                      random_mixed_2rank
+cover_sched_gear_down                   Scheduler     column command with gear-down on                gear_down
+cover_ref_postponed_1                   Refresh       one REF postponed                               train_accuracy
+                                                                                                      drift_self_refresh
+cover_ref_postponed_4                   Refresh       four REFs postponed                             none
+cover_ref_postponed_8                   Refresh       eight REFs postponed                            none
+cover_ref_pulled_in                     Refresh       REF pulled in on an idle rank                   none
+cover_ref_fine_granularity              Refresh       REF in 2x or 4x mode                            target_random_sweep
+cover_ref_per_rank                      Refresh       REF of one rank beside traffic to the other     train_accuracy
+                                                                                                      random_mixed_2rank
+cover_ref_urgent_while_held             Refresh       urgent refresh aborts drift or training on its  cover_alert_train
+                                                      rank
+cover_pm_power_down                     Power         precharge power-down entry                      alert_pde
+                                                                                                      power_down_self_refresh
+cover_pm_self_refresh_entry             Power         self-refresh entry                              alert_sre
+                                                                                                      cover_sr_idle
+cover_pm_self_refresh_exit              Power         self-refresh exit                               alert_sre
+                                                                                                      cover_sr_idle
+cover_pm_self_refresh_idle              Power         self-refresh entered on idle time, without      cover_sr_idle
+                                                      SR_REQ
+cover_drift_during_sr_entry             Power         drift measurement running when self-refresh is  drift_self_refresh
+                                                      requested
+cover_ecc_read_corrected                ECC           single-bit error corrected on a read            ecc_rmw_poison
+                                                                                                      int_sources
+cover_ecc_read_uncorrectable            ECC           uncorrectable error on a read                   ecc_rmw_poison
+                                                                                                      int_sources
+cover_ecc_rmw_corrected                 ECC           single-bit error corrected in a merge read      ecc_rmw_poison
+                                                                                                      scrub_rmw_race
+cover_ecc_scrub_corrected               ECC           single-bit error corrected by the scrubber      scrub_rmw_race
+                                                                                                      scrub_ce_ue
+cover_ecc_rmw_partial                   ECC           partial write inserted as a read-modify-write   drift_ramp
+                                                                                                      random_mixed_2rank
+cover_ecc_rmw_scrub_race_write_first    ECC           scrub of a line whose partial write was just    scrub_rmw_race
+                                                      inserted
+cover_ecc_rmw_scrub_race_scrub_first    ECC           partial write to a line whose scrub was just    scrub_rmw_race
+                                                      inserted
+cover_dbi_write                         DBI and CRC   write burst with an inverted byte               target_random_sweep
+                                                                                                      drift_ramp
+cover_dbi_read                          DBI and CRC   read word with an inverted byte                 target_random_sweep
+                                                                                                      target_stream
+cover_wcrc_burst                        DBI and CRC   BL10 write burst with CRC                       alert_accept_1rank
+                                                                                                      alert_accept_2rank
+cover_err_parity_replay                 Errors        CA parity replay                                alert_accept_2rank
+                                                                                                      alert_accept_1rank
+cover_err_crc_replay                    Errors        write CRC replay                                alert_accept_2rank
+                                                                                                      alert_accept_1rank
+cover_err_write_rollback                Errors        writes rolled back for replay                   alert_accept_2rank
+                                                                                                      alert_accept_1rank
+cover_err_replay_limit                  Errors        REPLAY_LIMIT interrupt                          cover_replay_limit
+cover_err_alert_stuck                   Errors        ALERT_STUCK interrupt                           alert_stuck
+cover_err_init_mrs_parity               Errors        parity error on an MRS during initialization    alert_init_mrs
+cover_err_alert_rtw_refresh             Errors        alert after a read-to-write turn, with a REF    alert_accept_2rank
+                                                      due                                             alert_rtw_refresh
+cover_err_train_restart                 Errors        alert restarts a training step                  cover_alert_train
+cover_err_drift_restart                 Errors        alert restarts a drift measurement              none
+cover_err_read_fault                    Errors        read data fault reported                        rd_persistent
+                                                                                                      rd_drop_position
+cover_err_read_recovery                 Errors        read recovery rolls back every undelivered      rd_persistent
+                                                      read                                            rd_drop_position
+cover_err_read_fatal                    Errors        RD_FATAL interrupt                              rd_persistent
+cover_train_vrefdq_entry                Training      MR6 with VREFDQ training enable from training   train_accuracy
+                                                                                                      cover_alert_train
+cover_train_two_islands                 Training      TRN_FAIL read with the ISLANDS code             train_fail_windows
+cover_drift_rdofs_tap                   Training      drift writes a non-zero RDOFS tap               drift_ramp
+                                                                                                      drift_self_refresh
+cover_dfi_ctrlupd                       DFI           controller update acknowledged                  cover_dfi_update
+cover_dfi_phyupd                        DFI           PHY update acknowledged                         cover_dfi_update
+======================================  ============  ==============================================  ==========================
+
+A point that no test hits is listed in ``dv/known_issues.txt`` as
+``check:cover_<name>`` with its reason. The directed tests
+``cover_alert_drift``, ``cover_drift_urgent`` and ``cover_refresh_pullin``
+(section 3) aim at points that the rest of the list misses, and are
+listed there as failing.
