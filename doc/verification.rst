@@ -489,7 +489,10 @@ exactly once with no stale read) has no proof yet, as
 one-line fault in the RTL with its id, file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/run.sh`` applies each row to
 a copy of ``rtl/``, ``dv/`` and ``sw/``, never to the product, builds the
-row's unit testbench with the flags of ``make test`` and runs it with seed 1.
+row's unit testbench with the flags and optimization level of ``make test``
+but without coverage, and runs it with seed 1. The first row of every unit
+is run ahead of the others, so that the later copies of a unit take every
+translation unit without the mutated module from the compiler cache.
 
 7.1 Drawing Rows
 ----------------
