@@ -84,6 +84,7 @@ module scd_regs #(
     input  wire                        train_done,
     input  wire                        drift_busy,
     input  wire                        bus_idle,
+    input  wire                        sched_busy,
     output wire                        apply_hold,
     output wire                        train_start,
 
@@ -264,11 +265,12 @@ module scd_regs #(
                          (s_apb_pwdata[`SCD_CTRL_APPLY] || s_apb_pwdata[`SCD_CTRL_INIT_START]);
   assign traffic_open = init_done && train_done;
   assign safe_point = queues_empty && bus_idle && !rd_inflight && !maint_busy && !mrs_busy &&
-                      !init_busy && !err_busy && !train_busy && !drift_busy;
+                      !init_busy && !err_busy && !train_busy && !drift_busy && !sched_busy;
 
   // queues_empty trails an insert by a clock, and a line granted just before
   // the hold is still on its way to the queues. Requiring the safe point for
-  // SETTLE_CLOCKS clocks in a row covers both.
+  // SETTLE_CLOCKS clocks in a row covers both. The scheduler closes an idle
+  // page with no entry queued, so its shown commands are a term of their own.
   assign apply_load = ((apply_request || apply_pending_reg) && !traffic_open) ||
                       (apply_pending_reg && safe_point &&
                        (settle_count_reg == SETTLE_CLOCKS[SETTLE_W-1:0] - 1'b1));

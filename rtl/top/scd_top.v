@@ -588,6 +588,7 @@ module scd_top #(
       .train_done      (train_done),
       .drift_busy      (|drift_busy),
       .bus_idle        (bus_idle),
+      .sched_busy      (cas_valid | act_valid | pre_valid),
       .apply_hold      (apply_hold),
       .train_start     (train_start),
       .err_reg_wr      (err_reg_wr),

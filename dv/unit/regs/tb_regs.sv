@@ -59,6 +59,7 @@ module tb_regs;
   logic                       train_busy = 1'b0;
   logic                       train_done = 1'b0;
   logic                       drift_busy = 1'b0;
+  logic                       sched_busy = 1'b0;
 
   // interrupt events
   logic                       int_rd_recover = 1'b0;
@@ -179,6 +180,7 @@ module tb_regs;
       .train_done      (train_done),
       .drift_busy      (drift_busy),
       .bus_idle        (bus_idle),
+      .sched_busy      (sched_busy),
       .apply_hold      (apply_hold[FULL]),
       .train_start     (train_start[FULL]),
       .err_reg_wr      (err_reg_wr[FULL]),
@@ -260,6 +262,7 @@ module tb_regs;
       .train_done      (train_done),
       .drift_busy      (drift_busy),
       .bus_idle        (bus_idle),
+      .sched_busy      (sched_busy),
       .apply_hold      (apply_hold[MINIMAL]),
       .train_start     (train_start[MINIMAL]),
       .err_reg_wr      (err_reg_wr[MINIMAL]),
@@ -428,7 +431,7 @@ module tb_regs;
 
   function automatic bit safe_now();
     return queues_empty && bus_idle && !rd_inflight && !maint_busy && !mrs_busy && !init_busy &&
-           !err_busy && !train_busy && !drift_busy;
+           !err_busy && !train_busy && !drift_busy && !sched_busy;
   endfunction
 
   always @(posedge clk) begin
@@ -1180,10 +1183,11 @@ module tb_regs;
     err_busy     = blocker == 6;
     train_busy   = blocker == 7;
     drift_busy   = blocker == 8;
+    sched_busy   = blocker == 9;
   endtask
 
   task automatic test_apply();
-    localparam int BLOCKERS = 9;
+    localparam int BLOCKERS = 10;
     int ctrl = find_reg(`SCD_REG_CTRL);
 
     // before init_done and train_done an apply loads at once, undrained
