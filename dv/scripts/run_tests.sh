@@ -114,7 +114,7 @@ while read -r verdict name rest; do
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $name"
-  elif grep -q "^test:$name " "$known" 2>/dev/null; then
+  elif grep -q -e "^test:$name " -e "^test:${name##*/} " "$known" 2>/dev/null; then
     listed=$((listed + 1))
     echo "KNOWN $name $rest (listed in $known)"
   else
