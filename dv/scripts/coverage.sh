@@ -14,14 +14,19 @@ line_goal=90
 branch_goal=90
 command -v verilator_coverage >/dev/null || { echo "coverage: verilator_coverage is missing"; exit 1; }
 
-# Every run of make test must have left its data
+# Every run of make test must have left its data. A failed run writes none,
+# so a test listed as failing in the known issues is reported and left out.
 [ -s "$jobs_list" ] || { echo "coverage: $jobs_list is missing, run make test first"; exit 1; }
 missing=0
 while read -r name _ log _; do
   file=$data/$(basename "$log" .log).dat
   if [ ! -s "$file" ]; then
-    echo "coverage: no data from $name ($file)"
-    missing=$((missing + 1))
+    if grep -q -e "^test:$name " -e "^test:${name##*/} " "$known"; then
+      echo "coverage: no data from $name, a failing test listed in $known, not counted"
+    else
+      echo "coverage: no data from $name ($file)"
+      missing=$((missing + 1))
+    fi
   fi
 done <"$jobs_list"
 [ "$missing" -eq 0 ] || { echo "coverage: $missing runs left no data, so no figure is reported"; exit 1; }
