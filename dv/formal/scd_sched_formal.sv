@@ -497,6 +497,7 @@ module scd_sched_formal #(
       .rd_free_idx           (rd_free_idx),
       .wr_free_idx           (wr_free_idx),
       .rank_hold             (2'b00),
+      .mode_hold             (2'b00),
       .m_cas_valid           (m_cas_valid),
       .m_cas_write           (m_cas_write),
       .m_cas_tag             (m_cas_tag),

@@ -26,6 +26,7 @@ module scd_sched_order_rules #(
     input  logic [            `SCD_IDX_W-1:0] rd_free_idx,
     input  logic [            `SCD_IDX_W-1:0] wr_free_idx,
     input  logic [                       1:0] rank_hold,
+    input  logic [                       1:0] mode_hold,
     input  logic                              m_cas_valid,
     input  logic                              m_cas_write,
     input  logic [            `SCD_TAG_W-1:0] m_cas_tag,
@@ -290,8 +291,11 @@ module scd_sched_order_rules #(
           rd_since_issue[e] <= rd_since_issue[e] + 1'b1;
           if (rd_since_issue[e] == TW'(HALF - 1)) rd_stale[e] <= 1'b1;
         end
+        // The wait also pauses while training or a drift measurement keeps
+        // the rank in MPR or another training mode, because the bank unit
+        // then refuses every scheduler command to that rank.
         if (!rd_picked[e] && !err_freeze && !err_rd_hold && !rank_hold[rd_line[e][LINE_W-1]] &&
-            (rd_wait[e] != '1))
+            !mode_hold[rd_line[e][LINE_W-1]] && (rd_wait[e] != '1))
           rd_wait[e] <= rd_wait[e] + 1'b1;
         if (cas_take && !cas_wq && (cas_entry == IW'(e))) rd_picked[e] <= 1'b1;
         if (fwd_take && (fwd_rd_entry == IW'(e))) begin
@@ -347,7 +351,8 @@ module scd_sched_order_rules #(
           if (wr_since_issue[e] == TW'(HALF - 1)) wr_stale[e] <= 1'b1;
         end
         if (wr_valid[e] && !wr_written[e] && !wr_scrub[e] && !wr_unsure[e] && !err_freeze &&
-            !rank_hold[wr_line[e][LINE_W-1]] && (wr_wait[e] != '1))
+            !rank_hold[wr_line[e][LINE_W-1]] && !mode_hold[wr_line[e][LINE_W-1]] &&
+            (wr_wait[e] != '1))
           wr_wait[e] <= wr_wait[e] + 1'b1;
         if (cas_take && cas_wq && !m_cas_write && (cas_entry == IW'(e))) wr_merge_out[e] <= 1'b1;
         if (cas_take && cas_wq && m_cas_write && (cas_entry == IW'(e))) wr_written[e] <= 1'b1;

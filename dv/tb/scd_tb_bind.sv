@@ -133,5 +133,8 @@ bind scd_sched scd_sched_order_checker #(
     .RANKS     (RANKS),
     .RD_ENTRIES(RD_ENTRIES),
     .WR_ENTRIES(WR_ENTRIES)
-) u_order_checker (.*);
+) u_order_checker (
+    .*,
+    .mode_hold(scd_top.drift_busy | scd_top.train_hold)
+);
 bind scd_axi_port scd_axi_order_checker u_order_checker (.*);

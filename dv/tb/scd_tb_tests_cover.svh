@@ -385,9 +385,21 @@
     u_apb.write(COV_REG_DRIFT_CFG1, {4'd15, 8'd4, 8'h40, 8'h55});
     u_apb.write(DRIFT_CFG, {16'd4, 4'h0, 4'd15, 4'h0, 3'd1, 1'b1});
 
+    // enable state as drift sees it, then the status once a tREFI
+    u_apb.read(`SCD_REG_STATUS, v);
+    env.note($sformatf("STATUS 0x%08h, TRAIN_DONE %0d", v, v[`SCD_STAT_TRAIN_DONE]));
+    u_apb.read(`SCD_REG_FEATURE + 12'h800, v);
+    env.note($sformatf("active FEATURE 0x%08h, DRIFT %0d", v, v[`SCD_FEAT_DRIFT]));
+    u_apb.read(DRIFT_CFG, v);
+    env.note($sformatf("DRIFT_CFG 0x%08h", v));
+
     ref0 = dram.n_ref;
-    wait_clocks(12 * env.cfg.trefi / 4);
-    u_apb.read(DRIFT_STATUS, v);
+    for (int i = 0; i < 12; i++) begin
+      wait_clocks(env.cfg.trefi / 4);
+      u_apb.read(DRIFT_STATUS, v);
+      env.note($sformatf("tREFI %0d: DRIFT_STATUS 0x%08h, %0d REF, %0d MPR reads", i + 1, v, dram.n_ref - ref0,
+                         dram.n_mpr_rd[0]));
+    end
     env.note($sformatf("DRIFT_STATUS 0x%08h, %0d REF in 12 tREFI", v, dram.n_ref - ref0));
     if (v[15:8] == 0) env.error("no drift measurement was stopped although none fits in two tREFI");
     if (dram.n_ref - ref0 < 10) env.error($sformatf("%0d REF in 12 tREFI while drift measured", dram.n_ref - ref0));
