@@ -90,7 +90,7 @@ results.
 ==================  =======================  ============  ============
 Unit                Cells                    Slack, slow   Slack, fast
 ==================  =======================  ============  ============
-``scd_sched``       247,473                  +4 ps         +883 ps
+``scd_sched``       237,664                  +125 ps       +901 ps
 ``scd_bank``        48,654                   +7 ps         +535 ps
 ``scd_datapath``    108,314 and 10 macros    +416 ps       +844 ps
 ``scd_axi_port``    61,593 and 8 macros      +190 ps       +1,023 ps
@@ -99,16 +99,14 @@ Unit                Cells                    Slack, slow   Slack, fast
 ``scd_train``       44,878                   +502 ps       +763 ps
 ==================  =======================  ============  ============
 
-The row of ``scd_sched`` gives the scheduler before its bus direction logic
-(section 5). With that logic it mapped to 244,854 cells and missed the slow
-corner on two paths, from ``rank_hold`` through the precharge pick into
-``u_pre.pre_bank`` (-14.4 ps) and from ``bank_open`` through the column
-pick into ``m_cas_ap`` (-4.7 ps), with +883.9 ps at the fast corner.
-Neither path passes the bus direction logic. Both are now cut by a
-register. The precharge pick reads the rank hold of the previous clock
-(section 1), and the auto-precharge flags of every bank are registered
-beside the column pick (``cas_ap_bank_reg``), so that ``m_cas_ap`` is the
-flag of the picked bank. This version has not been synthesized yet.
+The worst path of ``scd_sched`` runs from ``rank_hold`` through the column
+pick into ``m_cas_col`` (39 levels). With the bus direction logic of
+section 5 the scheduler first missed the slow corner by 14.4 ps, from
+``rank_hold`` through the precharge pick and from ``bank_open`` through the
+auto-precharge choice into ``m_cas_ap``. Both paths are cut by a register:
+the precharge pick reads the rank hold of the previous clock (section 1),
+and the auto-precharge flags of every bank are registered beside the column
+pick (``cas_ap_bank_reg``). The precharge pick path now has +219 ps.
 
 The worst path of ``scd_bank`` starts at a maintenance bank group input
 (``mnt_bg``) and passes the maintenance legality, the scheduler command

@@ -373,9 +373,18 @@ write after write      A write is offered while an older write or scrub of
                        its line is unwritten.
 age                    An entry has waited more than SCH0.AGE_CAP plus a
                        slack for its column command. Clocks with its rank
-                       held, with the freeze and, for reads, with the read
-                       hold are not counted.
+                       held by refresh or initialization, held in a
+                       training mode by training or drift, with the freeze
+                       and, for reads, with the read hold are not counted.
 =====================  ====================================================
+
+While training or drift holds a rank in a training mode (``train_hold``
+or ``drift_busy`` of that rank, taken by the top-level bind from the
+signals that ``scd_top`` passes to the refresh unit), the bank unit refuses
+every scheduler command to it. A drift measurement can hold its rank for
+several thousand clocks, more than the slack, so those clocks are not
+counted. The unit testbench and the proof have no training or drift unit
+and tie this hold to 0.
 
 A scrub that meets a queued write of its line is dropped, and whether a
 written entry is still queued is not visible, so a scrub inserted next to
