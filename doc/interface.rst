@@ -1281,7 +1281,9 @@ consecutive clocks in which all of the following hold:
   data path,
 * no maintenance source (error recovery, initialization, refresh, training,
   drift) holds a request, and no software MRS or initialization is running,
-* no error recovery, training step or drift measurement is running.
+* no error recovery, training step or drift measurement is running,
+* the scheduler offers no column, activate or precharge command, which
+  includes the precharge that closes an idle page after its timeout.
 
 Granting resumes in the clock after the load. A second APPLY write while
 one is pending is absorbed by the pending apply, and shadow writes that
