@@ -122,25 +122,25 @@ field of the ECC output register (+605 ps). The worst path of
 ``has_pred_reg``. The R outputs are driven by the R register and are not
 among the 1,000 worst endpoints.
 
-The whole design was synthesized at full size with ``make synth`` and the
-same constraints, on the tree before the last error unit, AXI port and
-rollback changes. It maps every module above 2,000 gate equivalents on its
-own. The table below gives the result.
+The whole design was synthesized at full size (two ranks, 64 read and 48
+write entries) with ``make synth NUM_CORES=2`` and the same constraints,
+on the tree with the read return pipeline of section 7 and the bus
+direction logic of section 5, before the scheduler's two timing cuts of
+section 1 and the last error unit, drift and apply changes. It maps every
+module above 2,000 gate equivalents on its own. The table below gives the
+result.
 
 ==================  =======================  ============  ============
 Design              Cells                    Slack, slow   Slack, fast
 ==================  =======================  ============  ============
-``scd_top``         780,793 and 57 macros    -755 ps       +591 ps
+``scd_top``         808,805 and 57 macros    +301 ps       +955 ps
 ==================  =======================  ============  ============
 
-Every one of the 8,402 failing endpoints starts in ``scd_datapath``. The
-read return bypass runs from the read data register of ``u_rd`` through
-the AXI ports' R channel to the output ports (-755 ps with the 30 % output
-budget) and to the ports' reorder buffers (up to -330 ps). The read tag head
-pointer of ``u_tag`` reaches the merge push data of ``u_rd`` through 63
-levels (-706 ps). Both paths have since been shortened by the ECC output
-register and the port R register (section 7), and the whole design has not
-been synthesized again.
+No endpoint fails at either corner. The worst path runs inside the
+scheduler from ``write_mode_reg`` to the activate bank register (37
+levels), and the worst paths inside the AXI ports run from the read return
+tracking into the R stage (+475 ps). Worst hold before clock tree
+synthesis is +36 ps at the slow corner and +15 ps at the fast corner.
 
 5 Bus Direction
 ===============

@@ -46,96 +46,106 @@ RTL is Verilog-2005, and the testbench is SystemVerilog.
 | `dv/` | unit testbenches, the top-level testbench, bound checkers, mutants |
 | `doc/` | interface specification, unit interfaces, implementation notes, data bus use, design review, protocol models, verification plan |
 | `model/` | Murphi models of the replay and ordering protocol |
-| `syn/` | elaboration checks, synthesis configuration and constraints |
+| `syn/` | elaboration checks, synthesis and place-and-route configuration, constraints and checks |
 | `sw/` | C register header |
 
 ## Build and Test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-and rumur for the protocol models. The test command is:
+Icarus Verilog, the OpenROAD flow scripts with ASAP7, and rumur for the
+protocol models. The test command is:
 
 ```
-make lint elab test mutants formal
+make lint elab test coverage mutants formal
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds. `make elab`
 reads each build into Yosys and fails on a latch, combinational loop,
 undriven or multiply driven net. `make test` runs every unit test and every
-top-level test of both builds and prints `N passed, N failed`. `make
-mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv`
-to a copy of the RTL and runs its unit test. `make formal` runs the
-SymbiYosys proofs of `dv/formal`. `make coverage` rebuilds every unit
-testbench and the default top-level build with Verilator line coverage and
-reports the RTL's covered line and branch points. `make model` runs the
-protocol models. `make synth` runs the OpenROAD flow's synthesis on ASAP7
-with the RAM wrappers mapped to the PDK's register file macros, and times
-the netlist at both corners. The last three are not part of CI.
+top-level test of both builds with assertions on and prints `N passed, N
+failed`; every simulator is built with line, branch and cover point
+coverage. `make coverage` merges the data of that run, prints the RTL's
+line and branch coverage per file and every cover point of the test plan,
+and fails below 90 % of lines or branches or on a cover point that no test
+hits and the known issues do not list. `make mutants` applies each
+deliberate one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL
+and runs its unit test. `make formal` runs the SymbiYosys proofs of
+`dv/formal`.
+
+`make synth` runs the OpenROAD flow's synthesis on ASAP7 with the RAM
+wrappers mapped to the PDK's register file macros and times the netlist at
+both corners; `SYNTH_TOP=<unit>` synthesizes one unit. `make pnr` places
+and routes units one by one (`PNR_TOP`, by default `scd_err` and
+`scd_dfi`, the units under 40,000 cells) and checks routing, DRC, setup
+and hold at both corners and a reset of the routed netlist from X in
+Icarus. `make model` runs the protocol models. These three are not part of
+CI.
 
 ## Measured Results
 
 The targets below were measured by `make test` in the default build with
-8 Gb x8 DDR4-3200 timings on one rank, unless the row says otherwise.
+8 Gb x8 DDR4-3200 timings on one rank and the scheduler's reset settings,
+unless the row says otherwise.
 
 | Target | Required | Measured | Test |
 |---|---|---|---|
 | Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 93.9 % over a 20,000-clock window in steady state, in which 7 REF were issued and 6 fell due; the same in the minimal build | `target_stream` |
-| Random lines, 2:1 read to write, data bus use | at least 55 % | 41.1 % (minimal build 41.5 %), a miss; 45.4 % (minimal build 45.6 %) with the best drain watermarks of the sweep | `target_random`, `target_random_sweep` |
-| Idle page-hit read, first R beat beyond CL | at most 12 clocks | 10.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
+| Random lines, 2:1 read to write, data bus use | at least 55 % | 43.9 % (minimal build 42.8 %), a miss; 45.6 % (minimal build 45.7 %) with the best firmware settings of the sweep | `target_random`, `target_random_sweep` |
+| Idle page-hit read, first R beat beyond CL | at most 12 clocks | 11.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
 | Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 100 % of 594 delays within 2 taps and 54 of 54 devices within one VREFDQ step, in both builds | `train_accuracy` |
-| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 3.6 % (43.6 % clean, 42.0 % with 8 faults); two ranks: none (38.7 % clean, 39.3 % with 10 faults); zero mismatches in both | `alert_accept_1rank`, `alert_accept_2rank` |
+| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 6.3 % (47.2 % clean, 44.2 % with 9 faults); two ranks: 6.1 % (46.2 % clean, 43.4 % with 9 faults); zero mismatches in both | `alert_accept_1rank`, `alert_accept_2rank` |
 
 The random-traffic figure is bounded by tFAW: every random line needs its
 own activate, and four activates per tFAW allow at most 16/34 = 47.1 % of
 the bus on one rank. `doc/performance.rst` breaks the idle bus time down by
 cause and lists what the design would have to change.
 
-`make test` builds 15 unit testbenches and runs 78 top-level tests over
-both builds. Every unit test and every top-level test passes. `make
-mutants` kills 41 of the 45 deliberate test bugs of the mutant table, and
-the Yosys equivalence passes prove the other 4 equivalent.
+`make test` builds 15 unit testbenches and makes 94 runs of 62 top-level
+tests over both builds. Every unit test and 93 of the top-level runs pass; the known
+issues list the one that fails (`cover_drift_urgent`, drift starts no
+measurement at a tREFI of 2,400 CK). `make coverage` then reports 94.0 % of
+the RTL's line points and 98.2 % of its branch points, and 68 of the 69
+cover points of the test plan hit. `make mutants` kills 41 of the 45
+deliberate test bugs of the mutant table, and the Yosys equivalence passes
+prove the other 4 equivalent.
 
-`make formal` proves at depth 10 (40 CK) that the bank unit, at one rank
-and two banks per group, places no command that breaks a timing rule of the
-interface specification, for two fixed timing profiles. The same rules are
-bound to every bank unit in simulation. The other three properties of the
-statement of work have no proof yet. `make coverage` measured 92.9 % of the
-RTL's line points and 93.3 % of its branch points over every unit test and
-the default-build top-level tests, on the tree before the last scheduler,
-error unit and AXI port changes.
+`make formal` proves, each bounded at the depth given, at one rank and two
+banks per group: that the bank unit places no command that breaks a timing
+rule (10 clocks, two timing profiles); that the scheduler, with four read
+and four write entries, picks every entry exactly once and keeps the order
+of requests to one line (14 clocks) and serves an entry within its age
+bound (38 clocks); and that an AXI port answers every burst once, in
+request order per ID (8 clocks). Each rule is also bound in the unit and
+top-level simulations. The alert replay property has no proof.
 
-`make synth SYNTH_TOP=<unit>` synthesizes one unit alone at full size on
-ASAP7 at 2,500 ps, before placement. Flat mapping of the whole design did
-not finish ABC in 50 minutes, so the configuration maps each module above
-2,000 gate equivalents on its own (SYNTH_HIERARCHICAL with
+`make synth` at full size (two ranks, 64 read and 48 write entries) on
+ASAP7 at 2,500 ps, before placement, gives 808,805 standard cells and 57
+RAM macros with +301 ps of setup slack at the slow corner and +955 ps at
+the fast corner, on the tree before the scheduler's last two timing cuts
+and the last error unit, drift and apply changes. Flat mapping of the whole
+design did not finish ABC in 50 minutes, so the configuration maps each
+module above 2,000 gate equivalents on its own (SYNTH_HIERARCHICAL with
 SYNTH_MINIMUM_KEEP_SIZE). High-fanout nets are buffered before timing, as
 the flow does after placement. Every port has 30 % of the period as input
-and output delay, so a path from an input port through to a register sees
-1,750 ps, and a path from an input port to an output port sees 1,000 ps.
+and output delay.
+
+`make synth SYNTH_TOP=<unit>` gives the following for each unit alone,
+with the same constraints.
 
 | Unit | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
 |---|---|---|---|
-| scd_sched | 247,473 | +4 ps | +883 ps |
+| scd_sched | 237,664 | +125 ps | +901 ps |
 | scd_bank | 48,654 | +7 ps | +535 ps |
-| scd_err | 23,867 | +446 ps | +739 ps |
-| scd_train | 45,275 | +496 ps | +763 ps |
+| scd_datapath | 108,314 and 10 register file macros | +416 ps | +844 ps |
+| scd_axi_port | 61,593 and 8 register file macros | +190 ps | +1,023 ps |
+| scd_err | 41,192 | +551 ps | +787 ps |
+| scd_train | 44,878 | +502 ps | +763 ps |
 | scd_dfi | 23,480 and 15 register file macros | +901 ps | +1,346 ps |
-| scd_datapath | 107,038 and 10 register file macros | -658 ps, 4,401 endpoints from the read word inputs through the read tag tracking | +590 ps |
-| scd_axi_port | 42,565 and 8 register file macros | +366 ps | +714 ps |
-| scd_arb_map | 13,866 | +316 ps | +675 ps |
 
-The first six rows were measured on the tree before the last scheduler,
-error unit and AXI port changes; the last two before the error recovery
-work and without the buffering step.
-
-`make synth` of the whole design at full size (two ranks, 64 read and 48
-write entries) finished on the tree before the last error unit, AXI port
-and rollback changes: 780,793 standard cells and 57 RAM macros. The worst
-setup slack is -755 ps at the slow corner, with 8,402 failing endpoints,
-all of them starting in `scd_datapath`: the read return bypass from the
-read data register through the AXI ports' R channel to the output ports and
-the ROB, and the read tag head pointer into the merge push data. The fast
-corner has +591 ps. These read path stages are not yet pipelined for
-2.5 ns, as the known issues list.
+No unit has passed `make pnr` yet: the layout of `scd_err` had no setup or
+hold violation after global routing, but its detailed routing has not
+finished on this machine, and `scd_dfi` has not been placed. The reset
+check from X passes on the synthesized netlists of both.
 
 ## Known Issues
 
