@@ -425,9 +425,6 @@ module scd_sched #(
   wire [`SCD_COL_W-1:0] rq_cas_col;
   wire [    BANK_W-1:0] rq_cas_bank;
   wire                  rq_act_found;
-  /* verilator lint_off UNUSEDSIGNAL */  // activates are taken by bus direction
-  wire [           1:0] rq_act_level;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                  rq_act_rank;
   wire [ `SCD_BG_W-1:0] rq_act_bg;
   wire [ `SCD_BA_W-1:0] rq_act_ba;
@@ -462,9 +459,6 @@ module scd_sched #(
   wire [`SCD_COL_W-1:0] wq_cas_col;
   wire [    BANK_W-1:0] wq_cas_bank;
   wire                  wq_act_found;
-  /* verilator lint_off UNUSEDSIGNAL */  // activates are taken by bus direction
-  wire [           1:0] wq_act_level;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                  wq_act_rank;
   wire [ `SCD_BG_W-1:0] wq_act_bg;
   wire [ `SCD_BA_W-1:0] wq_act_ba;
@@ -570,7 +564,6 @@ module scd_sched #(
       .cas_col        (rq_cas_col),
       .cas_bank       (rq_cas_bank),
       .act_found      (rq_act_found),
-      .act_level      (rq_act_level),
       .act_rank       (rq_act_rank),
       .act_bg         (rq_act_bg),
       .act_ba         (rq_act_ba),
@@ -687,7 +680,6 @@ module scd_sched #(
       .cas_col          (wq_cas_col),
       .cas_bank         (wq_cas_bank),
       .act_found        (wq_act_found),
-      .act_level        (wq_act_level),
       .act_rank         (wq_act_rank),
       .act_bg           (wq_act_bg),
       .act_ba           (wq_act_ba),

@@ -24,7 +24,6 @@ module scd_sched_queue_pick #(
     input  wire [ENTRIES-1:0] act_req,
     output wire [ENTRIES-1:0] act_grant,
     output wire               act_found,
-    output wire [        1:0] act_level,
 
     // precharge
     input  wire [ENTRIES-1:0] pre_req,
@@ -36,6 +35,11 @@ module scd_sched_queue_pick #(
   /* verilator lint_off UNUSEDSIGNAL */  // fields come from the grant vectors
   wire [`SCD_IDX_W-1:0] act_index;
   wire [`SCD_IDX_W-1:0] pre_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Activates are taken by bus direction, not by level across the queues
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           1:0] act_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   scd_sched_pick #(

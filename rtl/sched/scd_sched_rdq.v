@@ -90,7 +90,6 @@ module scd_sched_rdq #(
 
     // activate pick
     output wire                  act_found,
-    output wire [           1:0] act_level,
     output reg                   act_rank,
     output reg  [ `SCD_BG_W-1:0] act_bg,
     output reg  [ `SCD_BA_W-1:0] act_ba,
@@ -391,7 +390,6 @@ module scd_sched_rdq #(
       .act_req        (act_req),
       .act_grant      (act_grant),
       .act_found      (act_found),
-      .act_level      (act_level),
       .pre_req        (pre_req),
       .pre_grant      (pre_grant),
       .pre_found      (pre_found),
