@@ -7,7 +7,7 @@ JOBS    ?= $(shell nproc)
 
 export BUILD JOBS
 
-.PHONY: all lint elab test test-unit test-top mutants formal coverage model clean
+.PHONY: all lint elab test test-unit test-top mutants formal formal-bugs coverage model clean
 
 all: lint elab test
 
@@ -42,6 +42,10 @@ mutants:
 # SymbiYosys proofs at small size
 formal:
 	@bash dv/formal/run.sh
+
+# Each proof against the deliberate test bug copies of dv/formal/bugs.tsv
+formal-bugs:
+	@bash dv/formal/bugs.sh
 
 # Line, branch and cover point figures merged from the data of make test
 coverage:

@@ -406,6 +406,10 @@ module scd_tb #(
 `include "scd_tb_tests_err.svh"
 `include "scd_tb_tests_train.svh"
 `include "scd_tb_tests_cover.svh"
+`include "scd_tb_tests_read.svh"
+`include "scd_tb_tests_maint.svh"
+`include "scd_tb_tests_dev.svh"
+`include "scd_tb_tests_soak.svh"
 
   initial begin
     string name;
