@@ -7,7 +7,7 @@ JOBS    ?= $(shell nproc)
 
 export BUILD JOBS
 
-.PHONY: all lint elab test test-unit test-top mutants formal formal-bugs coverage model clean
+.PHONY: all lint elab test test-unit test-top sweep mutants formal formal-bugs coverage model clean
 
 all: lint elab test
 
@@ -34,6 +34,10 @@ test-unit:
 
 test-top:
 	@bash dv/scripts/run_tests.sh top
+
+# Long measurements outside CI: the firmware sweep of random traffic
+sweep:
+	@bash dv/scripts/run_tests.sh long
 
 # Deliberate one-line faults, each run on a copy against its unit test
 mutants:

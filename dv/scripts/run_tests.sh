@@ -2,7 +2,8 @@
 # ============================================================================
 # run_tests.sh : build and run unit and top-level tests
 # ============================================================================
-# Usage: run_tests.sh all|unit|top
+# Usage: run_tests.sh all|unit|top|long. The long tests, measurements
+# outside CI, run over every seed of their list.
 set -uo pipefail
 
 scope=${1:-all}
@@ -11,6 +12,7 @@ export BUILD=$build
 jobs=${JOBS:-$(nproc)}
 known=dv/known_issues.txt
 top_list=dv/tests/cases/top_tests.txt
+[ "$scope" = long ] && top_list=dv/tests/cases/long_tests.txt
 source dv/scripts/vflags.sh
 
 mkdir -p "$build/logs"
@@ -55,6 +57,7 @@ export results times
 # Coverage data of every run, merged by make coverage
 cover_vlt=$build/coverage/waivers.vlt
 cover_data=$build/coverage/data
+[ "$scope" = long ] && cover_data=$build/coverage/long
 rm -rf "$cover_data"
 mkdir -p "$cover_data"
 if ! bash dv/scripts/waivers.sh "$cover_vlt"; then
@@ -76,7 +79,7 @@ if [ "$scope" = all ] || [ "$scope" = unit ]; then
     echo "unit/$unit $dir/sim $build/logs/unit_$unit.log +seed=1" >>"$jobs_list"
   done
 fi
-if [ "$scope" = all ] || [ "$scope" = top ]; then
+if [ "$scope" = all ] || [ "$scope" = top ] || [ "$scope" = long ]; then
   for b in default minimal; do
     echo "top/$b $build/top/$b -f rtl/scd_$b.f -f dv/tb/files.f --top-module scd_tb" >>"$builds"
   done
@@ -86,7 +89,11 @@ if [ "$scope" = all ] || [ "$scope" = top ]; then
     [ -z "$test" ] && continue
     for b in default minimal; do
       case ",$builds_of," in *",$b,"*) ;; *) continue ;; esac
-      echo "top/$b/$test $build/top/$b/sim $build/logs/top_${b}_$test.log +test=$test +seed=$seed"
+      if [ "$scope" = long ]; then
+        echo "top/$b/$test/$seed $build/top/$b/sim $build/logs/top_${b}_${test}_$seed.log +test=$test +seed=$seed"
+      else
+        echo "top/$b/$test $build/top/$b/sim $build/logs/top_${b}_$test.log +test=$test +seed=$seed"
+      fi
     done
   done >>"$jobs_list"
 fi
