@@ -8,6 +8,7 @@ module scd_bank_rules #(
     parameter BANKS_PER_GROUP = 4,
     parameter WCRC_EN         = 1,
     parameter AGE_W           = 16,
+    parameter TIME_W          = 20,
     parameter TRACK_ONE       = 0
 ) (
     input  logic                                                      clk,
@@ -57,9 +58,13 @@ module scd_bank_rules #(
   wire crc_dm = crc_on && cfg_feat[`SCD_FEAT_DM];
   wire gear = cfg_feat[`SCD_FEAT_GEAR_DOWN];
 
-  integer t_rcd, t_rp, t_ras, t_rc, t_rtp, t_wr, t_ccd_s, t_ccd_l, t_rrd_s, t_rrd_l;
-  integer t_wtr_s, t_wtr_l, t_faw, t_rl, t_wl, t_rfc, t_xp, t_cke, t_ckesr, t_mod;
-  integer t_xs, t_xsdll, t_zqinit, t_zqcs, t_xpr, t_mrd, t_rtw, t_r2r, t_w2w, t_w2r, t_bl;
+  // TIME_W holds the widest field and every sum below. A proof with narrow
+  // fields sets it small, so that the sums stay narrow.
+  typedef logic [TIME_W-1:0] time_t;
+
+  time_t t_rcd, t_rp, t_ras, t_rc, t_rtp, t_wr, t_ccd_s, t_ccd_l, t_rrd_s, t_rrd_l;
+  time_t t_wtr_s, t_wtr_l, t_faw, t_rl, t_wl, t_rfc, t_xp, t_cke, t_ckesr, t_mod;
+  time_t t_xs, t_xsdll, t_zqinit, t_zqcs, t_xpr, t_mrd, t_rtw, t_r2r, t_w2w, t_w2r, t_bl;
 
   always_comb begin
     t_rcd   = cfg_tim[`SCD_TIM_RCD];
@@ -100,8 +105,15 @@ module scd_bank_rules #(
   end
 
   // a command whose last event of a kind is `age` CK old needs `d` CK
-  function automatic logic met(input logic [AW-1:0] age, input integer d);
-    met = (d <= 0) || (age == OLD) || (age >= d);
+  localparam CW = (AW > TIME_W ? AW : TIME_W) + 1;
+
+  function automatic logic met(input logic [AW-1:0] age, input time_t d);
+    met = (age == OLD) || (CW'(age) >= CW'(d));
+  endfunction
+
+  // the same, for a gap of `d` CK less `less` CK
+  function automatic logic met_less(input logic [AW-1:0] age, input time_t d, input time_t less);
+    met_less = (age == OLD) || (CW'(age) + CW'(less) >= CW'(d));
   endfunction
 
   function automatic logic [AW-1:0] older(input logic [AW-1:0] age);
@@ -259,8 +271,7 @@ module scd_bank_rules #(
             // rank switches
             if (is_rd) begin
               ok &= met(state_next.r_rd[r], 4 + t_r2r);
-              ok &= met(state_next.r_wr[r], t_wl + t_bl + t_w2r - t_rl);
-              ok &= met(state_next.r_wr[r], t_wl + t_bl - t_rl);
+              ok &= met_less(state_next.r_wr[r], t_wl + t_bl + t_w2r, t_rl);
             end
             if (is_wr) ok &= met(state_next.r_wr[r], t_bl + t_w2w);
           end
