@@ -275,10 +275,10 @@ property. The proofs are listed below.
 ===========  ================  ====================  ===========  ===========================
 Proof        Design            Size                  Depth        Property
 ===========  ================  ====================  ===========  ===========================
-bank_timing  ``scd_bank``      one rank, four bank   10 clocks    no command on the slot bus
-                               groups of two banks   (40 CK)      breaks a rule of the
-                                                                  interface specification,
-                                                                  section 7.1
+dfi_timing   ``scd_bank`` and  two ranks, four bank   9 clocks     no command on the DFI bus
+             ``scd_dfi``       groups of two banks   (36 CK), 10  breaks a rule of the
+                                                     in formal-   interface specification,
+                                                     full         section 7.1
 sched_order  ``scd_sched``     one rank, two banks   14 clocks,   every entry is picked
                                per group, four read  38 for the   exactly once, in order per
                                and four write        age bound    line, and within its age
@@ -289,31 +289,153 @@ axi_order    ``scd_axi_port``  whole port, reads     8 clocks     R and B in req
                                                                   (section 6.2)
 ===========  ================  ====================  ===========  ===========================
 
-6.1 Bank Timing
----------------
+6.1 Command Timing
+------------------
 
-The rules are kept in ``dv/sva/scd_bank_rules.sv``, written from the DDR4
-timing definitions and not from the bank unit. The same module is bound to
-every ``scd_bank`` instance in simulation (``scd_bank_rules_checker``), so
-the bank unit testbench and every top-level test assert the same property
-concurrently. The proof follows one bank that the solver picks, together
-with its bank group and rank, because a rule broken at any bank is then
-broken at the picked one.
+The timing rules are kept in ``dv/sva/scd_bank_rules.sv``, written from the
+DDR4 timing definitions and the interface specification, section 7.1, and
+not from the bank unit. They cover every timing register of section 9.3:
+the bank, bank group and rank timings with tFAW over the last four
+activates of a rank, the data bus occupancy of four or five CK, the
+rank-switch gaps R2R_RANK, W2W_RANK and W2R_RANK with RTW across ranks,
+tRFC of the refresh mode in force, tMOD and tMRD, tZQinit and tZQCS, and
+the power timings tXPR (first CKE rise), tXP, tCKE (both CKE levels),
+tCKESR, tXS and tXSDLL, with every burst finished before CKE falls.
+Nothing but the exit reaches a rank with CKE low, and MRS, REF, ZQ and SRE
+need every bank of the rank closed. The register map has no tCKSRE or
+tCKSRX field, so the clock stop around self-refresh is not checked.
 
-The proof runs twice, with two fixed timing profiles of small values chosen
-so that rules which could be mistaken for each other differ. With free
-timing values the solver had not finished depth 8 after ten minutes. Write
-CRC, DM and gear-down are free and held constant. The environment follows
-the unit interfaces: column and precharge candidates go to open banks,
-activates to closed banks and never two to one bank, maintenance requests
-are held until ready, the refresh source enters and leaves power-down and
-self-refresh only from the matching state, and the training and drift
-sources stay idle. MRS commands carry an all-zero opcode, so no rank enters
-MPR, PDA, write-leveling or VREFDQ training mode in the proof.
+``dv/sva/scd_dfi_rules.sv`` decodes the DFI command bus and feeds the
+decoded commands to the same rules. Per phase it reads CS_n of each rank,
+ACT_n, RAS_n, CAS_n, WE_n and A10 by the truth table, undoes rank-1
+mirroring, and reads CKE edges: a falling CKE with a REF is SRE, a falling
+CKE alone is PDE, and a rising CKE is SRX or PDX by the rank's
+self-refresh state. With gear-down a command counts at its first phase,
+and the second phase must repeat it exactly. Two chip selects in one
+phase, a reserved command code, a broken 2N pair or two events in one
+phase also count as a violation.
 
-A copy of the bank unit with tRCD loaded one CK short fails the proof at
-depth 8. This check was run once by hand and is not part of
-``make formal``.
+The two rule modules are bound in simulation as follows.
+
+============================  ============  ========================================
+Checker                       Bound to      Runs in
+============================  ============  ========================================
+``scd_bank_rules_checker``    ``scd_bank``  tb_bank and every top-level test
+``scd_dfi_rules_checker``     ``scd_top``   every top-level test
+============================  ============  ========================================
+
+The DFI unit testbench drives slot commands with no regard to timing, so the
+DFI rules are not bound there.
+
+6.1.1 Proof Environment
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``dv/formal/scd_dfi_timing_formal.sv`` connects ``scd_bank`` to
+``scd_dfi`` as ``scd_top`` does: the slot bus, CKE and DRAM reset go
+straight to the DFI unit, and ``dfi_hold`` and ``bus_idle`` run between
+the two. The rules check the DFI command outputs. The size is two ranks of
+four bank groups with two banks each. The rules follow one bank, picked by
+the solver as a free constant, with its group and both ranks, because a
+rule broken at any bank is then broken at the picked one.
+
+Gear-down, write CRC, DM, CA parity, rank-1 mirroring and the refresh mode
+(1x, 2x or 4x) are free and held constant. The DFI configuration and the
+PHY update handshakes are free, so updates may hold the bank unit at any
+time. The environment follows the unit interfaces: column and precharge
+candidates go to open banks, activates to closed banks and never two to
+one bank, maintenance requests are held until ready, the refresh source
+issues REF, PREA, ZQCS and the power commands (PDE and SRE only from CKE
+high, PDX only from power-down or after reset, SRX only from self-refresh,
+by its own record of the commands placed), initialization issues MRS and
+ZQCL, recovery issues MRS and PREA, and the training and drift sources stay
+idle. MRS commands carry an all-zero opcode, so no rank enters MPR, PDA,
+write-leveling or VREFDQ training mode, and the DRAM reset is high from the
+first clock on.
+
+The timing registers are taken from one of two profiles, listed below in
+CK, or free. A free field is a constant from 1 to 3 CK (PL from 0, with
+RL and WL at least PL, the only relation that the specification asks of
+firmware among these fields), and tFAW from 1 to 20 CK, because a rank
+takes at most one activate per clock and tFAW below 17 CK can never bind.
+
+==================================  =========  =========
+Field                               profile0   profile1
+==================================  =========  =========
+tRCD, tRP, tRAS, tRC                2 2 3 5    3 2 5 7
+tRTP, tWR, tWR_CRC_DM               2 2 3      3 1 2
+tCCD_S, tCCD_L, tRRD_S, tRRD_L      4 5 2 5    5 6 5 6
+tWTR_S, tWTR_L (CRC and DM)         2 3 (3 4)  3 4 (4 5)
+tFAW                                17         19
+RL, WL, PL                          5 2 0      6 3 2
+tRFC1, tRFC2, tRFC4                 5 4 3      7 5 4
+tXP, tCKE, tCKESR, tXPR             2 2 3 2    3 3 4 3
+tMOD, tMRD                          3 2        4 3
+tXS, tXSDLL, tZQinit, tZQCS         6 8 6 4    8 10 7 5
+RTW, R2R_RANK, W2W_RANK, W2R_RANK   7 2 2 2    6 1 3 1
+==================================  =========  =========
+
+6.1.2 Depth
+~~~~~~~~~~~
+
+Commands are placed from clock 2, when the derived delays have loaded, and
+a command placed in clock ``t`` is on the DFI bus in clock ``t+2``. Both
+ranks start with CKE low, so the first command of a rank is its PDX, and
+the rank's first activate is placed in clock 3 at the earliest. The longest
+chain of both profiles is a WRA followed by an ACT to its bank, which needs
+WL + 5 + tWR_CRC_DM + tRP = 12 CK. An ACT in clock 3 (CK 12), a WRA in
+clock 4 (CK 16) and an ACT one CK early at CK 27 (clock 6) reach the DFI in
+clock 8, which is the last clock of a proof of depth 9. Every other rule
+between two commands of the profiles is reached in fewer clocks, except:
+
+* tFAW, which needs a fifth activate of a rank in clock 7 and therefore a
+  depth of 10 (task ``full_profile1``),
+* tXSDLL, which cannot be broken in either profile, because the bank unit
+  also holds the activate tXS after SRX and the read tRCD after it, and
+  tXS + tRCD is at least tXSDLL in both,
+* a rule broken only after a first pass of the same rule, such as a
+  second lap of the tFAW history.
+
+The free timing task ``full_free`` at depth 9 covers the same chains for
+every free value whose chain fits in clock 8. An earlier run of the same
+harness with fields of 1 to 6 CK took 529 s for its ninth step alone,
+which is why the free range is 1 to 3 CK.
+
+6.1.3 Results
+~~~~~~~~~~~~~
+
+The proofs run with ``abc bmc3``. The ``full_*`` tasks are left out of
+``make formal`` and run with ``make formal-full``. Neither k-induction nor
+``abc pdr`` was run on this harness. Times are wall clock on the shared
+build machine under heavy load, with both profile tasks run together, and
+include about two minutes of elaboration. The last step took 160 s of the
+solver's time in each profile task. The results are listed below.
+
+================  ==========  =====  =======  =========
+Task              Timing      Depth  Result   Time
+================  ==========  =====  =======  =========
+profile0          profile0    9      pass     351 s
+profile1          profile1    9      pass     363 s
+full_profile1     profile1    10     not run
+full_free         free        9      not run
+================  ==========  =====  =======  =========
+
+The rows F01 to F07 of ``dv/formal/bugs.tsv`` are deliberate test bugs.
+``make formal-bugs`` applies each to a copy of the RTL and runs the named
+task, which must fail. The two ``full_*`` tasks and the test bug runs
+marked below have not been run, so their results are open. The results
+are listed below.
+
+====  ================================================  =============  ==========
+Id    Test bug                                          Task           Fails at
+====  ================================================  =============  ==========
+F01   tRCD one CK short                                 profile1       not run
+F02   read rank switch gap one CK short                 profile1       not run
+F03   tFAW history with three of its four places        full_profile1  not run
+F04   gear-down commands placed on phases 1 and 3       profile1       not run
+F05   write rank switch gap one CK short                profile1       not run
+F06   DFI second gear-down phase not repeated           profile1       not run
+F07   tXP one CK short                                  profile1       not run
+====  ================================================  =============  ==========
 
 6.2 Order, Exactly-Once and Age
 -------------------------------
