@@ -321,11 +321,13 @@ The two rule modules are bound in simulation as follows.
 Checker                       Bound to      Runs in
 ============================  ============  ========================================
 ``scd_bank_rules_checker``    ``scd_bank``  tb_bank and every top-level test
-``scd_dfi_rules_checker``     ``scd_top``   every top-level test
+``scd_dfi_rules_checker``     ``scd_top``   no test yet
 ============================  ============  ========================================
 
-The DFI unit testbench drives slot commands with no regard to timing, so the
-DFI rules are not bound there.
+``scd_dfi_rules_checker`` holds the bind to ``scd_top`` but is not in
+``dv/tb/files.f``, because no top-level test has yet been run with it. The
+DFI unit testbench drives slot commands with no regard to timing, so the
+DFI rules are not bound there either.
 
 6.1.1 Proof Environment
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -421,15 +423,17 @@ full_free         free        9      not run
 
 The rows F01 to F07 of ``dv/formal/bugs.tsv`` are deliberate test bugs.
 ``make formal-bugs`` applies each to a copy of the RTL and runs the named
-task, which must fail. The two ``full_*`` tasks and the test bug runs
-marked below have not been run, so their results are open. The results
-are listed below.
+task, which must fail. F01 and F02 were run together, and ``abc bmc3``
+found the failure about 24 minutes after the start, nearly all of it
+elaboration on the loaded machine. The two ``full_*`` tasks and the test
+bug runs marked below have not been run, so their results are open. The
+results are listed below.
 
 ====  ================================================  =============  ==========
 Id    Test bug                                          Task           Fails at
 ====  ================================================  =============  ==========
-F01   tRCD one CK short                                 profile1       not run
-F02   read rank switch gap one CK short                 profile1       not run
+F01   tRCD one CK short                                 profile1       step 7
+F02   read rank switch gap one CK short                 profile1       step 8
 F03   tFAW history with three of its four places        full_profile1  not run
 F04   gear-down commands placed on phases 1 and 3       profile1       not run
 F05   write rank switch gap one CK short                profile1       not run
