@@ -321,13 +321,14 @@ The two rule modules are bound in simulation as follows.
 Checker                       Bound to      Runs in
 ============================  ============  ========================================
 ``scd_bank_rules_checker``    ``scd_bank``  tb_bank and every top-level test
-``scd_dfi_rules_checker``     ``scd_top``   no test yet
+``scd_dfi_rules_checker``     ``scd_top``   every top-level test
 ============================  ============  ========================================
 
-``scd_dfi_rules_checker`` holds the bind to ``scd_top`` but is not in
-``dv/tb/files.f``, because no top-level test has yet been run with it. The
-DFI unit testbench drives slot commands with no regard to timing, so the
-DFI rules are not bound there either.
+With the DFI rules bound, ddr4_1600_interleave, random_mixed_2rank,
+gear_down, power_down_self_refresh and target_stream of the default build
+pass. The other top-level tests have not yet been run with them. The DFI
+unit testbench drives slot commands with no regard to timing, so the DFI
+rules are not bound there.
 
 6.1.1 Proof Environment
 ~~~~~~~~~~~~~~~~~~~~~~~

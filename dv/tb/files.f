@@ -9,6 +9,8 @@ dv/tb/scd_tb_phy.sv
 dv/tb/scd_tb_busmon.sv
 dv/sva/scd_bank_rules.sv
 dv/sva/scd_bank_rules_checker.sv
+dv/sva/scd_dfi_rules.sv
+dv/sva/scd_dfi_rules_checker.sv
 dv/tb/scd_tb_bind.sv
 dv/sva/scd_train_win_checker.sv
 dv/sva/scd_train_sweep_checker.sv
