@@ -7,7 +7,7 @@ JOBS    ?= $(shell nproc)
 
 export BUILD JOBS
 
-.PHONY: all lint elab test test-unit test-top sweep mutants formal formal-bugs coverage model clean
+.PHONY: all lint elab test test-unit test-top sweep mutants formal formal-full formal-bugs coverage model clean
 
 all: lint elab test
 
@@ -46,6 +46,10 @@ mutants:
 # SymbiYosys proofs at small size
 formal:
 	@bash dv/formal/run.sh
+
+# The long proof tasks (full_*), not run by the formal target
+formal-full:
+	@FORMAL_FULL=1 bash dv/formal/run.sh
 
 # Each proof against the deliberate test bug copies of dv/formal/bugs.tsv
 formal-bugs:
