@@ -11,8 +11,9 @@ models written from the specification: the unit testbenches carry their
 own models, and the top-level testbench has a transaction-level reference
 memory with ECC fault injection, a DDR4 rank model that keeps the state of
 every device and checks the truth table, every programmed timing, CA parity,
-write CRC and the training modes, and a PHY model with delay eyes, drift,
-noise and fault injection. Concurrent assertions sit in bound checkers in
+write CRC, the ODT pins of both ranks and the training modes, and a PHY
+model with delay eyes applied as it returns read data, drift, noise and
+fault injection. Concurrent assertions sit in bound checkers in
 ``dv/sva`` and run in every simulation. Every test has a cycle watchdog,
 runs from random initial register values (``+verilator+rand+reset+2``) and
 uses a fixed seed.
@@ -218,6 +219,12 @@ cover_alert_drift        default  parity errors on two drift MPR reads, then
 cover_alert_train        default  a parity error on an MPR read of training
 cover_drift_urgent       default  tREFI of 2,400 CK with the longest drift
                                   measurement
+dev_replay_limit         default  a device failing parity on every replay,
+                                  REPLAY_LIMIT masked and cleared
+dev_alert_stuck          both     a device holding ALERT_n low, ALERT_STUCK
+                                  masked and cleared
+dev_rd_fatal             both     every read word dropped, SLVERR, RD_FATAL
+                                  masked and cleared
 =======================  =======  ==========================================
 
 The cases of the protocol models (Protocol Models, section 5) are covered
@@ -261,9 +268,6 @@ The cases below have no passing top-level test yet.
   urgent refresh during a drift measurement (``cover_drift_urgent``). Both
   tests are listed in ``dv/known_issues.txt``, and the drift unit
   testbench covers both cases at the unit's ports.
-* The masks and clears of INT_STATUS.REPLAY_LIMIT, ALERT_STUCK and
-  RD_FATAL, which ``int_sources`` leaves out. The sources themselves are
-  raised by ``cover_replay_limit``, ``alert_stuck`` and ``rd_persistent``.
 
 6 Formal Proofs
 ===============

@@ -75,6 +75,12 @@ package scd_tb_ddr4_pkg;
     bit [8:0]  drop;
   } wr_pend_t;
 
+  typedef struct {
+    int rank;
+    bit mpr;
+    bit vref;
+  } rd_eye_t;
+
 `include "scd_tb_ddr4_err.svh"
 
   class scd_tb_ddr4;
@@ -83,6 +89,7 @@ package scd_tb_ddr4_pkg;
     scd_tb_ddr4_err errm;
 
 `include "scd_tb_ddr4_train.svh"
+`include "scd_tb_ddr4_odt.svh"
 
     // power and reset
     bit        reset_n_q;
@@ -208,6 +215,7 @@ package scd_tb_ddr4_pkg;
       wr_dq.delete();
       errm.reset();
       train_reset();
+      odt_reset();
       last_rd_cmd  = NEVER;
       last_wr_cmd  = NEVER;
       last_rd_rank = 0;
@@ -327,8 +335,8 @@ package scd_tb_ddr4_pkg;
     // ------------------------------------------------------------------------
     // Returns the command that the rank executed at this CK, for the PHY
     // model's write and read enable checks.
-    function dev_cmd_e ck(longint t, bit reset_n, bit [1:0] cke, bit [1:0] cs_n, bit act_n,
-                          bit ras_n, bit cas_n, bit we_n, bit [1:0] bg, bit [1:0] ba,
+    function dev_cmd_e ck(longint t, bit reset_n, bit [1:0] cke, bit [1:0] cs_n, bit [1:0] odt,
+                          bit act_n, bit ras_n, bit cas_n, bit we_n, bit [1:0] bg, bit [1:0] ba,
                           bit [17:0] addr, bit par, output int cmd_rank);
       dev_cmd_e result;
       now = t;
@@ -369,6 +377,7 @@ package scd_tb_ddr4_pkg;
           cmd_rank = r;
         end
       end
+      odt_ck(odt);
       check_refresh();
       return result;
     endfunction
@@ -486,6 +495,8 @@ package scd_tb_ddr4_pkg;
         fail(r, $sformatf("%s to a rank with CKE low", c.name()));
         return DEV_NONE;
       end
+      if (c == DEV_WR || c == DEV_RD) odt_command(r, c, 0);
+      else if (c == DEV_MRS && pda_mode(r)) odt_command(r, c, 1);
 
       // per-device execution
       exec = errm.command(now, r, sre_cmd ? DEV_SRE : c, bg, ba, a,
@@ -674,7 +685,7 @@ package scd_tb_ddr4_pkg;
           open[r][b]  = 0;
         end
       end
-      burst = train_read(r, burst);
+      train_read(r, start);
       claim_bus(r, 0, start, start + 4);
       for (int i = 0; i < 8; i++) begin
         bit [71:0] d;

@@ -15,6 +15,7 @@
     int     rank;
     int     dev;
     bit     crc;
+    bit     held;
   } alert_pulse_t;
 
   typedef struct {
@@ -70,6 +71,12 @@
     bit [DEVICES-1:0] arm_mask;
     longint           arm_hit_t;
 
+    // Devices of par_every fail parity on the first ACT, RD or WR to their
+    // rank after each MR5 write that clears their status, which is the first
+    // command of every replay, until par_every_left failures have been made.
+    bit [DEVICES-1:0] par_every[2];
+    int               par_every_left;
+
     // ------------------------------------------------------------------------
     // Results
     // ------------------------------------------------------------------------
@@ -113,6 +120,8 @@
       par_seen  = '{0, 0};
       flip_mask = '0;
       arm_valid = 0;
+      par_every = '{'0, '0};
+      par_every_left = 0;
       cur_drop  = '0;
       rd_rank.delete();
     endfunction
@@ -149,11 +158,28 @@
       p.rank  = -1;
       p.dev   = -1;
       p.crc   = 0;
+      p.held  = 0;
       pulses.push_back(p);
     endfunction
 
     function void release_forced(longint t);
       foreach (pulses[i]) if (pulses[i].dev < 0 && pulses[i].stop > t) pulses[i].stop = t;
+    endfunction
+
+    // One device holds ALERT_n low from start until release_held.
+    function void hold_alert(longint start, int r, int d);
+      alert_pulse_t p;
+      p.start = start;
+      p.stop  = FOREVER;
+      p.rank  = r;
+      p.dev   = d;
+      p.crc   = 0;
+      p.held  = 1;
+      pulses.push_back(p);
+    endfunction
+
+    function void release_held(longint t);
+      foreach (pulses[i]) if (pulses[i].held && pulses[i].stop > t) pulses[i].stop = t;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -172,6 +198,7 @@
       p.rank  = r;
       p.dev   = d;
       p.crc   = crc;
+      p.held  = 0;
       pulses.push_back(p);
     endfunction
 
@@ -187,6 +214,15 @@
       b = bg * 4 + ba;
       flips = flip_mask;
       flip_mask = '0;
+      if (par_every_left > 0 && (c == DEV_ACT || c == DEV_RD || c == DEV_WR)) begin
+        bit [DEVICES-1:0] ready;
+        for (int d = 0; d < DEVICES; d++)
+          ready[d] = par_every[r][d] && par_on[r][d] && !par_status[r][d] && now >= ignore_until[r][d];
+        if (ready != '0) begin
+          flips |= ready;
+          par_every_left--;
+        end
+      end
       if (arm_valid && arm_rank == r && (arm_cmd == c || arm_cmd == DEV_NONE) &&
           (c != DEV_MRS || arm_index < 0 || arm_index == {bg[0], ba})) begin
         if (arm_skip > 0) arm_skip--;

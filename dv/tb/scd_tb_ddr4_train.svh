@@ -14,6 +14,7 @@
     longint    mpr_rd_t[2];
     longint    n_mpr_rd[2];
     bit        wlvl_q[2];
+    rd_eye_t   rd_eye[longint];
 
     function void train_reset();
       for (int r = 0; r < 2; r++) begin
@@ -23,6 +24,7 @@
         mpr_rd_t[r]     = NEVER;
         wlvl_q[r]       = 0;
       end
+      rd_eye.delete();
     endfunction
 
     function bit wlvl_mode(int rank);
@@ -83,10 +85,16 @@
       n_mpr_rd[r]++;
     endfunction
 
-    // Read data after the PHY's read eye. MPR reads carry the sampling
-    // noise, and reads in VREFDQ training are not data samples.
-    function bit [575:0] train_read(int r, bit [575:0] burst);
-      return scd_tb_eye::get().read_burst(r, burst, mpr_mode(r), !vref_mode(r));
+    // The read eye is applied by the PHY model when it returns the burst.
+    // The rank records the mode of each burst for it: MPR reads are training
+    // samples, and reads in VREFDQ training carry the write sample of each
+    // lane and are not data samples.
+    function void train_read(int r, longint start);
+      rd_eye_t e;
+      e.rank = r;
+      e.mpr  = mpr_mode(r);
+      e.vref = vref_mode(r);
+      rd_eye[2 * start] = e;
     endfunction
 
     // Lanes whose devices take the write burst inverted, from the write eye

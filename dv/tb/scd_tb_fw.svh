@@ -55,8 +55,8 @@
     u_apb.write(`SCD_REG_DFI1, pack4(c.rdlat(), c.rdlat(), c.rd_tol, 0));
     u_apb.write(`SCD_REG_DFI2, {c.cupd_max[7:0], c.cupd_min[7:0], c.cupd_int[15:0]});
     u_apb.write(`SCD_REG_DFI3, pack4(c.pupd_resp, 0, 0, 0));
-    u_apb.write(`SCD_REG_ODT0, 32'h0);
-    u_apb.write(`SCD_REG_ODT1, 32'h0);
+    u_apb.write(`SCD_REG_ODT0, c.odt0_word());
+    u_apb.write(`SCD_REG_ODT1, c.odt1_word());
 
     // initialization delays
     u_apb.write(`SCD_REG_INIT0, c.reset_low_clk);

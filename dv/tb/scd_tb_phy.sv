@@ -56,6 +56,7 @@ module scd_tb_phy #(
 );
   import scd_tb_pkg::*;
   import scd_tb_ddr4_pkg::*;
+  import scd_tb_train_pkg::*;
 
   localparam int PW = `SCD_PHASE_DATA_W;
   localparam int MW = `SCD_PHASE_MASK_W;
@@ -111,6 +112,7 @@ module scd_tb_phy #(
   int           wr_flip_lanes[$];
   int           wr_flip_at[longint];
   int           drop_rank;
+  bit           drop_all;
   longint       n_rank_drops;
 
   // DFI init handshake
@@ -140,10 +142,11 @@ module scd_tb_phy #(
     if (!$value$plusargs("wr_flip_rate=%d", wr_flip_rate)) wr_flip_rate = 0;
   end
 
-  // Per-bit skew, drift and sampling noise are applied by the rank model
-  // when it drives the burst (scd_tb_eye).
+  // Per-bit skew, drift and sampling noise of the burst being returned
+  bit [71:0]    eye_flips;
+
   function automatic bit [71:0] read_eye(bit [71:0] beat);
-    return beat;
+    return beat ^ eye_flips;
   endfunction
 
   scd_tb_phy_train u_train (
@@ -186,19 +189,21 @@ module scd_tb_phy #(
       longint td;
       dev_cmd_e cmd;
       int cmd_rank;
-      bit [1:0] cs2, cke2;
+      bit [1:0] cs2, cke2, odt2;
       td = 4 * c + p;
       cs2  = 2'b11;
       cke2 = 2'b00;
+      odt2 = 2'b00;
       for (int r = 0; r < RANKS && r < 2; r++) begin
         cs2[r]  = dfi_cs_n[p*RANKS + r];
         cke2[r] = dfi_cke[p*RANKS + r];
+        odt2[r] = dfi_odt[p*RANKS + r];
       end
       if (env.dut_reset_seen && env.cfg.capar && env.cfg.build_capar && dfi_reset_n[p] && &dfi_cs_n[p*RANKS +: RANKS] && dfi_parity_in[p])
         env.error($sformatf("PHY: parity_in high on a deselect at DFI CK %0d", td));
       if (env.dut_reset_seen && dfi_reset_n[p] && cs2 != 2'b11) inject_flip(td, cs2[0] ? 1 : 0);
       // Outputs are not defined before the controller has seen its reset.
-      cmd = dram.ck(td + env.cfg.cmd_lat, dfi_reset_n[p] && env.dut_reset_seen, cke2, cs2, dfi_act_n[p],
+      cmd = dram.ck(td + env.cfg.cmd_lat, dfi_reset_n[p] && env.dut_reset_seen, cke2, cs2, odt2, dfi_act_n[p],
                     dfi_ras_n[p], dfi_cas_n[p], dfi_we_n[p], dfi_bg[p*2 +: 2], dfi_bank[p*2 +: 2],
                     dfi_address[p*`SCD_DRAM_ADDR_W +: `SCD_DRAM_ADDR_W], dfi_parity_in[p], cmd_rank);
       if (cmd == DEV_WR || (cmd == DEV_MRS && dram.wr_pend.size() > 0 &&
@@ -299,11 +304,17 @@ module scd_tb_phy #(
       dram.rd_dq.delete(first_beat & ~64'd1);
       dram.rd_dq.delete(first_beat | 64'd1);
       w.due   = (first_beat >> 1) + env.cfg.rd_delay;
+      if (dram.rd_eye.exists(first_beat & ~64'd1)) begin
+        rd_eye_t e;
+        e = dram.rd_eye[first_beat & ~64'd1];
+        dram.rd_eye.delete(first_beat & ~64'd1);
+        eye_flips = scd_tb_eye::get().read_flips(e.rank, e.mpr, !e.vref, e.vref);
+      end
       if (dram.errm.rd_rank.exists(first_beat & ~64'd1)) begin
         int word_rank;
         word_rank = dram.errm.rd_rank[first_beat & ~64'd1];
         dram.errm.rd_rank.delete(first_beat & ~64'd1);
-        if (word_rank == drop_rank) begin
+        if (word_rank == drop_rank || drop_all) begin
           n_rank_drops++;
           continue;
         end

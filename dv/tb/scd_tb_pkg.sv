@@ -72,6 +72,11 @@ package scd_tb_pkg;
     // MPR pattern served in MPR mode, one byte per page 0 location
     bit [7:0] mpr_pattern[4];
 
+    // ODT0 and ODT1 fields, delays and lengths in CK
+    int odt_wr_map[2];
+    int odt_rd_map[2];
+    int odt_wr_delay, odt_wr_len, odt_rd_delay, odt_rd_len;
+
     function new();
       set_ddr4_3200();
       set_default_map();
@@ -151,7 +156,50 @@ package scd_tb_pkg;
       if (trddata_en < 0) trddata_en = 0;
       trtw        = rl() + 4 - wl() + 2;
       rd_tol      = 1;
+      set_odt();
       build_mr();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // ODT
+    // ------------------------------------------------------------------------
+    // The pin rises with the command and is held for ODTH8 (6 CK), so the
+    // termination is on DODTLon = WL - 2 CK later, from the write preamble
+    // to the end of the burst. Read ODT starts RL - WL CK after the RD to
+    // cover the read burst in the same way. Every write terminates on every
+    // enabled rank, and a read on the other rank. +odt0=<hex> and
+    // +odt1=<hex> replace the register values.
+    function void set_odt();
+      bit [31:0] v;
+      odt_wr_map[0] = two_ranks ? 3 : 1;
+      odt_wr_map[1] = two_ranks ? 3 : 2;
+      odt_rd_map[0] = two_ranks ? 2 : 0;
+      odt_rd_map[1] = two_ranks ? 1 : 0;
+      odt_wr_delay  = 0;
+      odt_wr_len    = 6;
+      odt_rd_delay  = rl() - wl();
+      odt_rd_len    = 6;
+      if ($value$plusargs("odt0=%h", v)) begin
+        odt_wr_map[0] = v[1:0];
+        odt_wr_map[1] = v[3:2];
+        odt_rd_map[0] = v[5:4];
+        odt_rd_map[1] = v[7:6];
+        odt_wr_delay  = v[15:8];
+        odt_wr_len    = v[23:16];
+      end
+      if ($value$plusargs("odt1=%h", v)) begin
+        odt_rd_delay = v[7:0];
+        odt_rd_len   = v[15:8];
+      end
+    endfunction
+
+    function bit [31:0] odt0_word();
+      return {8'h0, 8'(odt_wr_len), 8'(odt_wr_delay), 2'(odt_rd_map[1]), 2'(odt_rd_map[0]),
+              2'(odt_wr_map[1]), 2'(odt_wr_map[0])};
+    endfunction
+
+    function bit [31:0] odt1_word();
+      return {16'h0, 8'(odt_rd_len), 8'(odt_rd_delay)};
     endfunction
 
     function int rdlat();

@@ -237,19 +237,24 @@ package scd_tb_train_pkg;
     // ------------------------------------------------------------------------
     // Data paths
     // ------------------------------------------------------------------------
-    // A read burst of one rank. MPR reads are training samples of one bit
-    // each and see the noise. A failing bit returns every UI inverted. Other
-    // reads outside the eye are counted and inverted in the same way, and
-    // in VREFDQ training the noise falls on the write sample of the lane.
-    function bit [575:0] read_burst(int rank, bit [575:0] burst, bit training, bit count);
-      bit [575:0] out;
-      out = burst;
-      if (!enable) return out;
+    // DQ bits of one read burst that the PHY captures inverted, decided once
+    // per burst when the PHY returns its first word, so a tap takes effect on
+    // the data that reaches the PHY after it. A failing bit is inverted in
+    // every UI. MPR reads are training samples of one bit each and see the
+    // noise, and other reads outside the eye are counted as data misses.
+    // A read in VREFDQ training carries the write sample of each lane, and
+    // the noise inverts the whole lane as the device returns it: the device
+    // stores a failing lane inverted, so the flip turns a failing sample into
+    // a passing one and a passing sample into a failing one.
+    function bit [8*LANES-1:0] read_flips(int rank, bit mpr, bit count, bit vref_sample);
+      bit [8*LANES-1:0] flips;
+      flips = '0;
+      if (!enable) return flips;
       for (int l = 0; l < LANES; l++)
         for (int b = 0; b < 8; b++) begin
           bit pass;
           pass = read_pass(rank, l, b) && gate_pass(rank, l);
-          if (training) begin
+          if (mpr) begin
             train_samples++;
             if (noisy()) begin
               pass = !pass;
@@ -259,15 +264,22 @@ package scd_tb_train_pkg;
             data_samples++;
             if (!pass) data_misses++;
           end
-          if (!pass)
-            for (int i = 0; i < 8; i++) out[72*i + 8*l + b] = ~out[72*i + 8*l + b];
+          flips[8*l + b] = !pass;
         end
-      return out;
+      if (vref_sample)
+        for (int l = 0; l < LANES; l++) begin
+          train_samples++;
+          if (noisy()) begin
+            flips[8*l +: 8] ^= 8'hFF;
+            noise_flips++;
+          end
+        end
+      return flips;
     endfunction
 
     // Lanes whose devices store a write burst inverted. A lane outside its
-    // write window fails, and noise on training writes turns a passing lane
-    // into a failing one.
+    // write window fails. The noise of a training write is applied when the
+    // lane is read back (read_flips).
     function bit [LANES-1:0] write_fail(int rank, int vref[LANES], bit training);
       bit [LANES-1:0] fail_mask;
       fail_mask = '0;
@@ -275,13 +287,7 @@ package scd_tb_train_pkg;
       for (int l = 0; l < LANES; l++) begin
         bit pass;
         pass = write_pass(rank, l, vref[l]);
-        if (training) begin
-          train_samples++;
-          if (pass && noisy()) begin
-            pass = 0;
-            noise_flips++;
-          end
-        end else begin
+        if (!training) begin
           data_samples++;
           if (!pass) data_misses++;
         end
