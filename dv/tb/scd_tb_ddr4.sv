@@ -88,9 +88,6 @@ package scd_tb_ddr4_pkg;
     scd_tb_cfg cfg;
     scd_tb_ddr4_err errm;
 
-`include "scd_tb_ddr4_train.svh"
-`include "scd_tb_ddr4_odt.svh"
-
     // power and reset
     bit        reset_n_q;
     longint    reset_fall_t;
@@ -945,6 +942,9 @@ package scd_tb_ddr4_pkg;
     function bit init_complete(int rank);
       return init_step[rank] == INIT_DONE;
     endfunction
+
+`include "scd_tb_ddr4_train.svh"
+`include "scd_tb_ddr4_odt.svh"
   endclass
 
   scd_tb_ddr4 dram;
