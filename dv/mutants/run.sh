@@ -46,8 +46,13 @@ run_one() {
     return
   fi
   TIMEFORMAT="$id run %R %U %S"
-  if { time (cd "$copy" && timeout 600 obj/sim "${run_flags[@]}" +seed=1 >run.log 2>&1); } 2>>"$times" &&
-    grep -q "^TEST .* PASS" "$copy/run.log"; then
+  local status=0
+  { time (cd "$copy" && timeout 600 obj/sim "${run_flags[@]}" +seed=1 >run.log 2>&1); } 2>>"$times" ||
+    status=$?
+  # The wall-clock limit is no kill
+  if [ "$status" -eq 124 ]; then
+    echo "TIMEOUT $id $file:$line $test"
+  elif [ "$status" -eq 0 ] && grep -q "^TEST .* PASS" "$copy/run.log"; then
     echo "SURVIVED $id $file:$line $test"
   else
     echo "KILLED $id $file:$line $test"

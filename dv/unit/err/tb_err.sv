@@ -453,6 +453,19 @@ module tb_err;
     track(c);
   endfunction
 
+  // ==========================================================================
+  // No PDA command from recovery
+  // ==========================================================================
+  // A recovery restores mode registers from the active copies for whole
+  // ranks and never sends a software PDA write again, so no maintenance
+  // command of the error unit carries the PDA tag.
+  always @(posedge clk) begin
+    for (int b = 0; b < BUILDS; b++)
+      if (rst_n && m_mnt_valid[b] && m_mnt_tag[b*TAG_W+`SCD_TAG_PDA])
+        fail($sformatf("build %0d maintenance command %0d with the PDA tag", b,
+                       m_mnt_cmd[b*CMD_W+:CMD_W]));
+  end
+
   // Maintenance port responders: the full build after a random delay, the
   // other builds at once.
   int bank_wait = -1;

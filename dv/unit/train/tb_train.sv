@@ -465,6 +465,26 @@ module tb_train;
     m_mnt_ready <= ($urandom_range(9, 0) < 7) && !freeze;
   end
 
+  // ==========================================================================
+  // MR6 order of the VREF step
+  // ==========================================================================
+  // The VREF step enters VREFDQ training with MR6 A7 set and leaves it with
+  // MR6 A7 set and then clear, so an MR6 with A7 clear to a rank must follow
+  // one with A7 set. PDA MR6s are left to the stand-in above.
+  bit vref_mode_entered[RANKS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < RANKS; r++) vref_mode_entered[r] = 0;
+    end else if (m_mnt_valid && m_mnt_ready && (m_mnt_cmd == `SCD_CMD_MRS) &&
+                 !m_mnt_tag[`SCD_TAG_PDA] && ({m_mnt_bg[0], m_mnt_ba} == 6)) begin
+      if (!m_mnt_addr[7] && !vref_mode_entered[m_mnt_rank])
+        fail($sformatf("MR6 %05x with A7 clear to rank %0d outside VREFDQ training", m_mnt_addr,
+                       m_mnt_rank));
+      vref_mode_entered[m_mnt_rank] = m_mnt_addr[7];
+    end
+  end
+
   // Reset the per-tap sample count at each RDQ tap write
   always @(posedge clk) begin
     if (m_tap_valid && m_tap_ready && m_tap_kind == KIND_RDQ) dev[m_tap_rank].samples_at_tap = 0;
