@@ -531,14 +531,37 @@ M45 and M46   2      regs      ``rtl/regs/*.v``
 ``scd_wcrc`` has no control line, so both of its rows are on data lines,
 and 7 of the 16 rows are on control lines.
 
+``dv/mutants/draw.sh SEED each FILE:TEST...`` draws one row per file, each
+with its own test. The files are ranked by their share of control lines, and
+the upper half of the ranking (rounded down) gives control lines and the
+rest data lines. A file without a line of its kind takes one of the other
+kind. Rows M47 to M86 were drawn this way with seed 11, one on every RTL
+file that had no row, each with the unit test of its unit. ``scd_fifo``
+takes the AXI port test, and the other files of ``rtl/common`` take the
+test of the unit that instantiates them. 20 of the 40 rows are on control
+lines. The following files were left out of the draw.
+
+=========================  ==================================================
+File                       Reason
+=========================  ==================================================
+``scd_top.v``              only instances and wiring of the units
+``scd_bank.v``             no line that the candidate filter accepts
+``scd_sched_queue_pick.v`` no line that the candidate filter accepts
+``scd_ram_1p.v``           not instantiated in either build
+``scd_ram_1r1w.v``         every candidate line is in the ASAP7 macro branch,
+                           which no simulation compiles
+=========================  ==================================================
+
 7.2 Verdicts
 ------------
 
 A row is killed when its test fails, which includes a failed assertion and
 the testbench's cycle watchdog. A build error or the 600-second wall-clock
-limit of ``run.sh`` is no kill. A row that survives gets a new test case in
-its unit testbench, or is proved equivalent by ``dv/mutants/equiv.sh`` and
-listed as ``equivalent:<id>`` in ``dv/known_issues.txt``. At most
+limit of ``run.sh`` is no kill, and ``run.sh`` reports such a row as
+``NOBUILD`` or ``TIMEOUT`` and counts it as not run. A row that survives
+gets a new test case in its unit testbench, or is proved equivalent by
+``dv/mutants/equiv.sh`` and listed as ``equivalent:<id>`` in
+``dv/known_issues.txt``. At most
 two rows of the whole table can be waived, each listed as ``waived:<id>``
 with its reason. The design is never changed to kill a row.
 
@@ -549,32 +572,39 @@ the new line number and text. ``run.sh ID...`` runs only the named rows.
 7.3 Results
 -----------
 
-The table holds 45 rows. The results per unit test are listed in the
-following table.
+The table holds 85 rows, M01 to M86 without M17. The results per unit test
+are listed in the following table. A row counts as surviving when its last
+run passed, also when a check has been added since, and as not run when it
+has not been run against the current table and testbenches.
 
-==========  ====  ======  ==========
-Test        Rows  Killed  Equivalent
-==========  ====  ======  ==========
-axi_port    4     4       0
-arb_map     3     3       0
-datapath    4     3       1
-dfi         2     1       1
-bank        4     4       0
-sched       4     4       0
-refresh_pm  3     3       0
-init        2     2       0
-regs        5     5       0
-err         4     3       1
-train       2     2       0
-drift       2     1       1
-wcrc        2     2       0
-ecc_log     2     2       0
-scrub       2     2       0
-Total       45    41      4
-==========  ====  ======  ==========
+==========  ====  ======  ==========  =========  =======
+Test        Rows  Killed  Equivalent  Surviving  Not run
+==========  ====  ======  ==========  =========  =======
+axi_port    7     6       0           0          1
+arb_map     4     4       0           0          0
+datapath    10    5       2           0          3
+dfi         5     4       1           0          0
+bank        12    6       3           0          3
+sched       11    5       0           0          6
+refresh_pm  3     3       0           0          0
+init        2     2       0           0          0
+regs        5     5       0           0          0
+err         8     4       1           1          2
+train       10    3       1           1          5
+drift       2     1       1           0          0
+wcrc        2     2       0           0          0
+ecc_log     2     2       0           0          0
+scrub       2     2       0           0          0
+Total       85    54      9           2          20
+==========  ====  ======  ==========  =========  =======
 
-No row is waived. M34 and M38 each add one pass to a loop. The pass of
-M34 in ``scd_err_hist`` only writes bits past the end of its vectors, which
+Of the 40 rows M47 to M86, 13 were killed, 5 were proved equivalent, 2
+survived and got a new check, and 20 have not been run. No row is waived.
+The rows not run are M53, M55 and M56 (bank), M59 (axi_port), M63 to M65
+(datapath), M70 and M71 (err), M73 to M78 (sched) and M82 to M86 (train).
+
+M34 and M38 each add one pass to a loop. The pass of M34 in
+``scd_err_hist`` only writes bits past the end of its vectors, which
 Verilog ignores, and the guard of the pass of M38 in ``scd_drift_lane``
 never holds because the three-bit measurement count cannot exceed 7. M43
 lets the scrubber's timer run on while traffic is closed, so the timer
@@ -582,11 +612,31 @@ wraps after 2^24 clocks. ``tb_scrub`` kills it by holding traffic closed
 for 2^24 + 100 clocks and expecting the request within 3 clocks of traffic
 opening.
 
+M81 enters the VREF step with MR6 A7 clear. The device stand-in of
+``tb_train`` takes that MR6 as a plain value write, so the step still
+centres every device. ``tb_train`` now fails any MR6 with A7 clear, not
+under PDA, to a rank whose last such MR6 did not have A7 set, because the
+step enters VREFDQ training with A7 set and leaves it with A7 set and then
+clear (interface specification, training steps). M69 drives the
+maintenance tag of the error unit all ones, which ``tb_err`` did not look
+at. A recovery restores mode registers from the active copies for whole
+ranks and never sends a PDA write again, so ``tb_err`` now fails any
+maintenance command of the error unit with the PDA tag. The unmutated
+``tb_train`` and ``tb_err`` pass with these checks on seed 1, and the old
+rows M31, M32, M35 and M36 are still killed by them. M81 and M69 have not
+been run again with the new checks.
+
 Run one row at a time with two compiler jobs, rows M31 to M46 took 9
 minutes. The scrubber row M43 takes 2.5 minutes, because its test runs for
 2^24 clocks, and the error unit rows take 45 to 120 seconds each. ``make
 mutants`` runs four rows at a time on eight cores, so these rows add about
 3 minutes to it.
+
+Rows M47 to M86 were run one at a time with two compiler jobs on the shared
+machine while it was heavily loaded. Their builds took from 25 seconds
+(``tb_train`` from the compiler cache) to 32 minutes (``tb_bank`` for M51),
+and the first builds of ``tb_err`` and ``tb_sched`` took 31 and 23 minutes,
+so what these rows add to ``make mutants`` has not been measured.
 
 7.4 Equivalence Proofs
 ----------------------
@@ -601,6 +651,20 @@ eqy sat strategy is not used, because it proved a copy of ``scd_err_hist``
 whose ``rank_sleep`` stays low after SRE equivalent to the original, a
 change that ``equiv_induct`` reports. The proofs take 1 second (M38), 25
 seconds (M34), 70 seconds (M13) and 175 seconds (M16).
+
+Five rows of the seed 11 draw are proved equivalent. Each adds one pass to a
+loop, and that pass only writes past the end of its vectors or writes a
+slot that a later loop of the same block writes again. The delay module of
+M52 is proved inside ``scd_bank_lanes``, which holds every instance of it
+with the parameters of the design, and its scratch variables (``k``, ``p``,
+``q``, ``sum``) are hidden from the match. M57 and M79 are proved in
+``scd_bank_timing`` and ``scd_train`` with their submodules as black boxes,
+one copy shared by gold and gate, so the proof holds for any behaviour of
+the submodules. A changed net behind a black box leaves its match unproven,
+which was checked on M79 with a gate whose write pattern repeats every two
+beats (288 matches unproven). Run alone with ``dv/mutants/equiv.sh`` on the
+loaded machine, the proofs took 2 seconds (M61 and M79), 130 seconds (M52),
+145 seconds (M57) and 180 seconds (M54).
 
 8 Coverage
 ==========
