@@ -580,28 +580,28 @@ has not been run against the current table and testbenches.
 ==========  ====  ======  ==========  =========  =======
 Test        Rows  Killed  Equivalent  Surviving  Not run
 ==========  ====  ======  ==========  =========  =======
-axi_port    7     6       0           0          1
+axi_port    7     7       0           0          0
 arb_map     4     4       0           0          0
-datapath    10    5       2           0          3
+datapath    10    6       2           0          2
 dfi         5     4       1           0          0
 bank        12    6       3           0          3
 sched       11    5       0           0          6
 refresh_pm  3     3       0           0          0
 init        2     2       0           0          0
 regs        5     5       0           0          0
-err         8     4       1           1          2
-train       10    3       1           1          5
+err         8     6       1           0          1
+train       10    6       1           0          3
 drift       2     1       1           0          0
 wcrc        2     2       0           0          0
 ecc_log     2     2       0           0          0
 scrub       2     2       0           0          0
-Total       85    54      9           2          20
+Total       85    61      9           0          15
 ==========  ====  ======  ==========  =========  =======
 
-Of the 40 rows M47 to M86, 13 were killed, 5 were proved equivalent, 2
-survived and got a new check, and 20 have not been run. No row is waived.
-The rows not run are M53, M55 and M56 (bank), M59 (axi_port), M63 to M65
-(datapath), M70 and M71 (err), M73 to M78 (sched) and M82 to M86 (train).
+Of the 40 rows M47 to M86, 20 were killed, 5 were proved equivalent and 15
+have not been run. No row is waived. The rows not run are M53, M55 and M56
+(bank), M64 and M65 (datapath), M71 (err), M73 to M78 (sched) and M84 to
+M86 (train). M83 is killed by the cycle watchdog of ``tb_train``.
 
 M34 and M38 each add one pass to a loop. The pass of M34 in
 ``scd_err_hist`` only writes bits past the end of its vectors, which
@@ -623,8 +623,8 @@ at. A recovery restores mode registers from the active copies for whole
 ranks and never sends a PDA write again, so ``tb_err`` now fails any
 maintenance command of the error unit with the PDA tag. The unmutated
 ``tb_train`` and ``tb_err`` pass with these checks on seed 1, and the old
-rows M31, M32, M35 and M36 are still killed by them. M81 and M69 have not
-been run again with the new checks.
+rows M31, M32, M33, M35 and M36 are still killed by them. M81 and M69
+are killed by the new checks.
 
 Run one row at a time with two compiler jobs, rows M31 to M46 took 9
 minutes. The scrubber row M43 takes 2.5 minutes, because its test runs for
