@@ -7,7 +7,7 @@ module scd_datapath_tag #(
     parameter RD_ENTRIES = 64,
     parameter WR_ENTRIES = 48,
     parameter TAG_DEPTH  = 32,
-    parameter LINE_DEPTH = 4
+    parameter LINE_DEPTH = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -368,6 +368,8 @@ module scd_datapath_tag #(
   reg  [`SCD_SRC_W-1:0] fault_src;
   reg                   end_fault;
   reg  [`SCD_RDF_W-1:0] end_kind;
+  reg                   line_before;
+  reg                   line_ended;
 
   // A line that finds the release queue full, or a read that finds the
   // record store full, is dropped and reported in the next clock.
@@ -375,6 +377,9 @@ module scd_datapath_tag #(
   reg                   spill_rank_reg;
   reg  [`SCD_TAG_W-1:0] spill_tag_reg;
   reg  [`SCD_SRC_W-1:0] spill_src_reg;
+
+  // A kept line whose fourth word was in phase 3
+  reg                   line_end_reg;
 
   always @(*) begin
     sel              = SEL_HEAD;
@@ -397,6 +402,8 @@ module scd_datapath_tag #(
     sel_src          = `SCD_SRC_SCHED;
     end_fault        = 1'b0;
     end_kind         = `SCD_RDF_MISSING;
+    line_before      = 1'b0;
+    line_ended       = line_end_reg;
 
     if (spill_reg) begin
       fault_now  = 1'b1;
@@ -407,6 +414,9 @@ module scd_datapath_tag #(
     end
 
     for (phase = 0; phase < PHASES; phase = phase + 1) begin
+      line_before = line_ended;
+      line_ended  = 1'b0;
+
       // Head expires when the next record's first word is due
       if ((sel == SEL_HEAD) && next_due[phase]) begin
         if (!head_discard && !fault_now) begin
@@ -447,11 +457,14 @@ module scd_datapath_tag #(
       endcase
 
       // Word against the selected record
+      // A word in the CK after a kept line that opens no burst means the
+      // line may have started on a stray word. It is reported even where a
+      // discard would hide it, so that the line is dropped and read again.
       end_fault = 1'b0;
       end_kind  = `SCD_RDF_MISSING;
       if (!sel_exists) begin
-        if (s_rword_valid[phase] && !rd_quiet && !fault_hold_reg && !fault_now &&
-            (sel != SEL_PAST)) begin
+        if (s_rword_valid[phase] && ((!rd_quiet && !fault_hold_reg) || line_before) &&
+            !fault_now && (sel != SEL_PAST)) begin
           fault_now  = 1'b1;
           fault_kind = `SCD_RDF_SPURIOUS;
           fault_rank = 1'b0;
@@ -465,6 +478,7 @@ module scd_datapath_tag #(
             complete         = (sel == SEL_HEAD);
             complete_discard = sel_discard;
             complete_phase   = phase[1:0];
+            line_ended       = !sel_discard;
             sel              = sel + 1'b1;
             count            = 3'd0;
             ends             = ends + 1'b1;
@@ -474,9 +488,9 @@ module scd_datapath_tag #(
           end_kind  = `SCD_RDF_GAP;
         end
       end else if (!sel_open) begin
-        if (s_rword_valid[phase] && !sel_discard && !fault_now) begin
+        if (s_rword_valid[phase] && (!sel_discard || line_before) && !fault_now) begin
           fault_now  = 1'b1;
-          fault_kind = `SCD_RDF_LATE;
+          fault_kind = sel_discard ? `SCD_RDF_SPURIOUS : `SCD_RDF_LATE;
           fault_rank = sel_rank;
           fault_tag  = sel_tag;
           fault_src  = sel_src;
@@ -547,11 +561,16 @@ module scd_datapath_tag #(
   // Release
   // ==========================================================================
   // A line leaves once its issue time plus the parity window has passed.
-  // When no older record waits, a completed line bypasses the queue.
+  // When no older record waits, a completed line bypasses the queue. A line
+  // that ends in phase 3 goes through the queue, because the CK after its
+  // fourth word, which shows a burst shifted by a stray word, is checked
+  // only in the next clock. A burst from phase 0 is the only one that ends
+  // there, so the choice follows from count_reg.
   wire [TIME_W-1:0] rel_age = err_now - rec_time_mem[rel_index];
   wire rel_ready = (rel_age >= {{(TIME_W - 8) {1'b0}}, par_win});
   wire rel_discard = rec_discard_reg[rel_index] || ev_rel || fault_now;
-  wire bypass = complete && !rel_exists;
+  wire end_in_phase3 = (count_reg == 3'd0);
+  wire bypass = complete && !rel_exists && !end_in_phase3;
   wire line_keep = complete && !complete_discard && !fault_now;
   wire bypass_release = bypass && line_keep && rel_ready;
   wire queue_push = line_keep && !bypass_release;
@@ -617,7 +636,7 @@ module scd_datapath_tag #(
 
   // A release is possible, ahead of the walk
   assign rel_busy = rel_ready && (rel_exists ? rec_line_reg[rel_index] :
-                                              (s_rword_valid != {PHASES{1'b0}}));
+                                              ((s_rword_valid != {PHASES{1'b0}}) && !end_in_phase3));
 
   // ==========================================================================
   // Record update
@@ -633,6 +652,7 @@ module scd_datapath_tag #(
       rec_discard_reg <= {TAG_DEPTH{1'b0}};
       rec_line_reg    <= {TAG_DEPTH{1'b0}};
       spill_reg       <= 1'b0;
+      line_end_reg    <= 1'b0;
     end else begin
       if (issue_valid_reg && !tag_full) begin
         tail_ptr_reg <= tail_ptr_reg + 1'b1;
@@ -658,6 +678,7 @@ module scd_datapath_tag #(
         rec_line_reg[head_index] <= 1'b1;
       end
       spill_reg <= queue_overflow || tag_overflow;
+      line_end_reg <= line_keep && end_in_phase3;
     end
   end
 

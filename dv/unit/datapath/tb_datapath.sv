@@ -679,6 +679,14 @@ module tb_datapath;
     return (first_ck + 3) / 4 + 1;
   endfunction
 
+  // Earliest release: a burst that starts in phase 0 ends in phase 3 and
+  // waits one clock, until the CK behind it has been checked.
+  function automatic int released(int when, int phase, bit rank);
+    int rd_lat = rank ? RD_LAT_R1 : RD_LAT_R0;
+    int first_ck = 4 * (when + 1) + phase + rd_lat;
+    return arrival(when, phase, rank) + ((first_ck % 4 == 0) ? 1 : 0);
+  endfunction
+
   // First DFI CK of a read's burst
   function automatic int first_ck(int when, int phase, bit rank);
     return 4 * (when + 1) + phase + (rank ? RD_LAT_R1 : RD_LAT_R0);
@@ -934,7 +942,7 @@ module tb_datapath;
       plan_slot(when, ($urandom_range(1) != 0) ? `SCD_CMD_RD : `SCD_CMD_RDA, phase, rank,
                 `SCD_SRC_SCHED, {1'b0, e[5:0]});
       plan_line(first_ck(when, phase, rank), lines[e], '0);
-      expect_rret(arrival(when, phase, rank) + 1, e % 4, 6'd63 - e[5:0], e, lines[e], 0);
+      expect_rret(released(when, phase, rank) + 1, e % 4, 6'd63 - e[5:0], e, lines[e], 0);
     end
     wait_until(base + 40);
     drain("read on time");
@@ -949,7 +957,7 @@ module tb_datapath;
       when = base + 4 * (e - 8);
       plan_slot(when, `SCD_CMD_RD, 1, 0, `SCD_SRC_SCHED, {1'b0, e[5:0]});
       plan_line(first_ck(when, 1, 0) + 4 * late, lines[e], '0);
-      expect_rret(arrival(when, 1, 0) + late + 1, e % 4, 6'd63 - e[5:0], e, lines[e], 0);
+      expect_rret(released(when, 1, 0) + late + 1, e % 4, 6'd63 - e[5:0], e, lines[e], 0);
     end
     wait_until(base + 40);
     drain("read late");
@@ -1008,7 +1016,7 @@ module tb_datapath;
       base = cyc + 2;
       plan_slot(base, `SCD_CMD_RD, n % 4, 0, `SCD_SRC_SCHED, {1'b0, e[5:0]});
       plan_line(first_ck(base, n % 4, 0), lines[e], flips);
-      expect_rret(arrival(base, n % 4, 0) + 1, e % 4, 6'd63 - e[5:0], e, decoded_line(
+      expect_rret(released(base, n % 4, 0) + 1, e % 4, 6'd63 - e[5:0], e, decoded_line(
                   lines[e], flips), n % 2);
       wait_until(base + 20);
       drain("read ecc");
@@ -1114,7 +1122,9 @@ module tb_datapath;
       for (int r = 0; r < 16; r++) begin
         plan_slot(base + r, `SCD_CMD_RD, 0, 0, `SCD_SRC_SCHED, {1'b0, r[5:0]});
         plan_line(first_ck(base + r, 0, 0), lines[r], '0, (r == 6) ? (4'b0001 << positions[n]) : 4'b0000);
-        if (r < 6) expect_rret(arrival(base + r, 0, 0) + 1, r % 4, 6'd40 + r[5:0], r, lines[r], 0);
+        // A fault in the clock after line 5 drops it while it waits in the queue
+        if (r < ((positions[n] == 0) ? 6 : 5))
+          expect_rret(released(base + r, 0, 0) + 1, r % 4, 6'd40 + r[5:0], r, lines[r], 0);
       end
       wait_until(base + 40);
       drain($sformatf("drop at word %0d", positions[n]));
@@ -1154,7 +1164,7 @@ module tb_datapath;
     plan_line(first_ck(base, 0, 0), lines[13], '0);
     plan_word(first_ck(base, 0, 0) + 10, '0, '1);
     plan_line(first_ck(base + 6, 0, 0), lines[14], '0);
-    expect_rret(arrival(base, 0, 0) + 1, 1, 6'd53, 13, lines[13], 0);
+    expect_rret(released(base, 0, 0) + 1, 1, 6'd53, 13, lines[13], 0);
     wait_until(base + 40);
     drain("late word");
     check_fault("late word", 1, RDF_LATE, 7'd14);
@@ -1180,7 +1190,7 @@ module tb_datapath;
     for (int r = 0; r < 4; r++) begin
       plan_slot(base + r, `SCD_CMD_RD, 3, 0, `SCD_SRC_SCHED, {1'b0, r[5:0]});
       plan_line(first_ck(base + r, 3, 0), lines[r], '0);
-      expect_rret(arrival(base + r, 3, 0) + 1, r % 4, 6'd40 + r[5:0], r, lines[r], 0);
+      expect_rret(released(base + r, 3, 0) + 1, r % 4, 6'd40 + r[5:0], r, lines[r], 0);
     end
     wait_until(base + 40);
     drain("after recovery");
@@ -1207,7 +1217,7 @@ module tb_datapath;
       plan_slot(base + 4 * r, `SCD_CMD_RD, 1, 0, `SCD_SRC_SCHED, {1'b0, 6'd20 + r[5:0]});
       plan_line(first_ck(base + 4 * r, 1, 0), lines[r], '0);
     end
-    expect_rret(arrival(base, 1, 0) + 1, 0, 6'd20, 20, lines[0], 0);
+    expect_rret(released(base, 1, 0) + 1, 0, 6'd20, 20, lines[0], 0);
     wait_until(base + 10);
     since = err_now - 12'd6;
     discard_event(0, since);
@@ -1250,7 +1260,7 @@ module tb_datapath;
       base = cyc + 2;
       for (int r = 0; r < 4; r++) begin
         int ready = base + r + par_win;
-        int arrive = arrival(base + r, 0, 0);
+        int arrive = released(base + r, 0, 0);
         plan_slot(base + r, `SCD_CMD_RD, 0, 0, `SCD_SRC_SCHED, {1'b0, 6'd24 + r[5:0]});
         plan_line(first_ck(base + r, 0, 0), lines[r], '0);
         expect_rret(((ready > arrive) ? ready : arrive) + 1, r, 6'd24 + r[5:0], 24 + r, lines[r], 0);
@@ -1272,11 +1282,11 @@ module tb_datapath;
     wait_idle("discard while held");
     check_fault("release", 0, RDF_MISSING, 7'd0);
 
-    // Eight lines waiting overflow the release queue: the fifth is reported
-    // and every read is discarded
+    // Twenty lines waiting overflow the sixteen places of the release queue:
+    // the seventeenth is reported and every read is discarded
     @(posedge clk);
     base = cyc + 2;
-    for (int r = 0; r < 8; r++) begin
+    for (int r = 0; r < 20; r++) begin
       plan_slot(base + r, `SCD_CMD_RD, 0, 0, `SCD_SRC_SCHED, {1'b0, 6'd24 + r[5:0] % 6'd4});
       plan_line(first_ck(base + r, 0, 0), lines[r%4], '0);
     end
@@ -1348,7 +1358,7 @@ module tb_datapath;
     if (mrd_seen.size() != 2) begin
       fail($sformatf("maintenance read: %0d mrd lines", mrd_seen.size()));
     end else begin
-      if (mrd_seen[0].when != arrival(base, 2, 1) + 1) fail("maintenance read time");
+      if (mrd_seen[0].when != released(base, 2, 1) + 1) fail("maintenance read time");
       if ((mrd_seen[0].src != `SCD_SRC_TRAIN) || (mrd_seen[1].src != `SCD_SRC_DRIFT))
         fail("maintenance read source");
       foreach (mrd_seen[n])
@@ -1634,7 +1644,7 @@ module tb_datapath;
         next_rd_entry = (next_rd_entry + 1) % 48;
         plan_slot(when, `SCD_CMD_RD, phase, rank, `SCD_SRC_SCHED, {1'b0, e[5:0]});
         plan_line(first_ck(when, phase, rank), line, '0);
-        expect_rret(arrival(when, phase, rank) + 1, rd_port[e], rd_slot[e], e, line, 0);
+        expect_rret(released(when, phase, rank) + 1, rd_port[e], rd_slot[e], e, line, 0);
         last_rd = when;
         last_phase = phase;
         last_rank = rank;
