@@ -102,6 +102,8 @@ module scd_refresh_pm #(
   wire [RANKS-1:0] pd_wanted;
   wire [RANKS-1:0] sr_wanted;
   wire [RANKS-1:0] drift_room;
+  wire [RANKS-1:0] busy;
+  wire [RANKS-1:0] ref_wanted;
   wire [RANKS-1:0] err_exit;
   wire [RANKS-1:0] drift_keep;
   wire             placed = m_mnt_valid && m_mnt_ready;
@@ -170,18 +172,23 @@ module scd_refresh_pm #(
           .zq_due         (zq_due[r]),
           .pd_wanted      (pd_wanted[r]),
           .sr_wanted      (sr_wanted[r]),
-          .drift_room     (drift_room[r])
+          .drift_room     (drift_room[r]),
+          .busy           (busy[r])
       );
 
       // Drift windows
+      // No window opens while an owed REF would be placed, so that refresh
+      // catches up between measurements on an idle rank.
       assign maint_ok[r] = enable[r] && !rank_sr[r] && !rank_pd[r] && !sr_wanted[r] &&
-          !pd_wanted[r] && drift_room[r] && !((state_reg != ST_IDLE) && (rank_reg == r[0]));
+          !pd_wanted[r] && drift_room[r] && !ref_wanted[r] &&
+          !((state_reg != ST_IDLE) && (rank_reg == r[0]));
       assign maint_abort[r] = enable[r] && (ref_urgent[r] || (sr_wanted[r] && !rank_sr[r]));
 
       // With drift on, an owed REF is placed under traffic once fewer than
       // two postponements are left, because a rank kept busy would otherwise
       // sit at the postponement limit and never give drift a window.
       assign drift_keep[r] = drift_on && !drift_room[r];
+      assign ref_wanted[r] = ref_owed[r] && (!busy[r] || drift_keep[r]);
     end
   endgenerate
 
@@ -218,7 +225,7 @@ module scd_refresh_pm #(
             action[rank*3+:3] = ACT_EXIT_SR;
           end
         end else if (rank_pd[rank]) begin
-          if (!pd_wanted[rank] || ref_owed[rank] || sr_wanted[rank]) begin
+          if (!pd_wanted[rank] || ref_owed[rank] || ref_urgent[rank] || sr_wanted[rank]) begin
             action[rank*3+:3] = ACT_EXIT_PD;
           end
         end else if (drift_busy[rank]) begin
@@ -227,11 +234,11 @@ module scd_refresh_pm #(
           action[rank*3+:3] = ACT_REF_URGENT;
         end else if (sr_wanted[rank]) begin
           action[rank*3+:3] = ACT_SR;
-        end else if (ref_owed[rank] && (!rank_pending[rank] || drift_keep[rank])) begin
+        end else if (ref_wanted[rank]) begin
           action[rank*3+:3] = ACT_REF;
         end else if (pd_wanted[rank]) begin
           action[rank*3+:3] = ACT_PD;
-        end else if (ref_pullin[rank] && !rank_pending[rank]) begin
+        end else if (ref_pullin[rank] && !busy[rank]) begin
           action[rank*3+:3] = ACT_REF;
         end
       end

@@ -33,7 +33,8 @@ module scd_refresh_pm_rank #(
     output reg         zq_due,
     output reg         pd_wanted,
     output reg         sr_wanted,
-    output reg         drift_room
+    output reg         drift_room,
+    output reg         busy
 );
 
   // ==========================================================================
@@ -46,6 +47,17 @@ module scd_refresh_pm_rank #(
   // A drift measurement may start only while two more REFs can be postponed
   // before the refresh turns urgent.
   localparam [DEBT_W-1:0] DRIFT_REFS = 8'd2;
+
+  // A rank counts as busy for this many clocks after its last queued request
+  // or command, so that a queue refilled a clock late does not let an owed
+  // REF in between two requests.
+  localparam [15:0] QUIET_CLOCKS = 16'd8;
+
+  // JESD79-4 allows eight postponed REFs in 1x mode, 16 in 2x and 32 in 4x,
+  // and no more than 9 tREFI from one REF to the next, also after REFs were
+  // pulled in.
+  localparam [3:0] POSTPONE_MAX = 4'd8;
+  localparam [5:0] GAP_TICKS = 6'd8;
 
   // ==========================================================================
   // Refresh interval
@@ -87,7 +99,8 @@ module scd_refresh_pm_rank #(
   // limits scale with the fine-granularity mode.
   reg  [DEBT_W-1:0] debt_reg;
   reg  [DEBT_W-1:0] debt_next;
-  wire [DEBT_W-1:0] postpone_limit = {4'd0, cfg_postpone} << fgr_shift;
+  wire [       3:0] postpone = (cfg_postpone > POSTPONE_MAX) ? POSTPONE_MAX : cfg_postpone;
+  wire [DEBT_W-1:0] postpone_limit = {4'd0, postpone} << fgr_shift;
   wire [DEBT_W-1:0] pullin_limit = {4'd0, cfg_pullin} << fgr_shift;
   wire [DEBT_W-1:0] pullin_room = debt_reg + pullin_limit;
   wire              debt_positive = !debt_reg[DEBT_W-1] && (debt_reg != {DEBT_W{1'b0}});
@@ -105,6 +118,26 @@ module scd_refresh_pm_rank #(
       if (debt_reg == DEBT_MAX - 1'b1) debt_next = DEBT_MAX;
     end else if ((debt_up < debt_down) && (debt_reg != DEBT_MIN)) begin
       debt_next = debt_reg - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Intervals since the last REF
+  // ==========================================================================
+  // A REF turns urgent once GAP_TICKS intervals, scaled like the debt, have
+  // passed without one, whatever the debt, so that pulled-in REFs followed by
+  // postponed ones never stretch the gap past the limit.
+  reg  [5:0] gap_reg;
+  wire [5:0] gap_limit = GAP_TICKS << fgr_shift;
+  wire       gap_due = (gap_reg >= gap_limit);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_reg <= 6'd0;
+    end else if (!counting || ref_issued || sr_exit) begin
+      gap_reg <= 6'd0;
+    end else if (tick && !gap_due) begin
+      gap_reg <= gap_reg + 6'd1;
     end
   end
 
@@ -163,10 +196,12 @@ module scd_refresh_pm_rank #(
   always @(*) begin
     ref_owed   = counting && debt_positive;
     ref_urgent = counting && debt_positive && !(debt_reg < postpone_limit);
+    ref_urgent = ref_urgent || (counting && gap_due);
     ref_pullin = counting && !pullin_room[DEBT_W-1] && (pullin_room != {DEBT_W{1'b0}});
     pd_wanted  = enable && pd_on && !pending && (idle_reg >= cfg_pd_idle);
     sr_wanted  = enable && (sr_req || (sr_idle_on && !pending && (idle_reg >= cfg_sr_idle)));
     drift_room = debt_reg[DEBT_W-1] || (debt_reg + DRIFT_REFS < postpone_limit);
+    busy       = enable && (pending || (idle_reg < QUIET_CLOCKS));
   end
 
 endmodule
