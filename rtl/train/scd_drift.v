@@ -141,6 +141,13 @@ module scd_drift #(
   wire [ 8:0] mod_sum = {1'b0, cfg_tim[`SCD_TIM_MOD]} + 9'd3;
   wire [ 8:0] wait_mod = mod_sum >> 2;
 
+  // Two refresh intervals in clocks, the longest hold of a rank
+  wire [ 1:0] fgr = cfg_feat[`SCD_FEAT_FGR];
+  wire [ 1:0] fgr_shift = (fgr == `SCD_FGR_2X) ? 2'd1 : (fgr == `SCD_FGR_4X) ? 2'd2 : 2'd0;
+  wire [15:0] refi = cfg_tim[`SCD_TIM_REFI] >> fgr_shift;
+  wire [15:0] hold_limit = refi >> 1;
+  wire        hold_timed = cfg_feat[`SCD_FEAT_REF] && (refi != 16'd0);
+
   // ==========================================================================
   // MPR entry and exit from the active MR3 copy
   // ==========================================================================
@@ -190,6 +197,7 @@ module scd_drift #(
   reg  [RANKS-1:0] busy_reg;
   reg         restart_reg;
   reg         train_done_q;
+  reg  [15:0] held_reg;
 
   reg                        mnt_valid_reg;
   reg [      `SCD_CMD_W-1:0] mnt_cmd_reg;
@@ -217,6 +225,7 @@ module scd_drift #(
                             && (return_reg <= ST_DATA);
   wire open_measure = busy_reg[rank_reg] && (measuring || waiting_in_measure);
   wire stop_now = open_measure && (stop_reg != STOP_NONE) && !mnt_valid_reg && !tap_valid_reg;
+  wire held_out = hold_timed && (held_reg >= hold_limit);
   wire train_fell = train_done_q && !train_done;
 
   // Lane trackers
@@ -310,6 +319,7 @@ module scd_drift #(
       busy_reg        <= {RANKS{1'b0}};
       restart_reg     <= 1'b0;
       train_done_q    <= 1'b0;
+      held_reg        <= 16'd0;
       rank_reg        <= 1'b0;
       aborts_reg      <= 8'd0;
       updates_reg     <= 8'd0;
@@ -351,6 +361,16 @@ module scd_drift #(
         read_out_reg <= read_out_reg - 5'd1;
       end
 
+      // A measurement that has held its rank for two refresh intervals is
+      // stopped like one hit by an urgent REF, because the refresh unit would
+      // otherwise let it run until the postponement limit and leave the rank
+      // that far behind.
+      if (!busy_reg[rank_reg]) begin
+        held_reg <= 16'd0;
+      end else if (!held_out) begin
+        held_reg <= held_reg + 16'd1;
+      end
+
       // Abort requests of an open measurement
       if (drift_restart[rank_reg] && busy_reg[rank_reg]) begin
         restart_reg <= 1'b1;
@@ -364,7 +384,7 @@ module scd_drift #(
       if (open_measure && (stop_reg == STOP_NONE)) begin
         if (!train_done) begin
           stop_reg <= STOP_TRAIN;
-        end else if (maint_abort[rank_reg]) begin
+        end else if (maint_abort[rank_reg] || held_out) begin
           stop_reg <= STOP_MAINT;
         end else if (restart_reg || drift_restart[rank_reg]) begin
           stop_reg    <= STOP_RESTART;
@@ -381,12 +401,12 @@ module scd_drift #(
             meas_reg <= 3'd0;
             rank_reg <= 1'b0;
             if (!enabled || !train_done) begin
-              interval_reg <= {interval, 4'h0};
-            end else if (interval_reg == 20'd0) begin
-              interval_reg <= {interval, 4'h0};
+              interval_reg <= 20'd0;
+            end else if (interval_reg >= {interval, 4'h0}) begin
+              interval_reg <= 20'd0;
               state_reg    <= ST_WAIT_OK;
             end else begin
-              interval_reg <= interval_reg - 20'd1;
+              interval_reg <= interval_reg + 20'd1;
             end
           end
 
