@@ -227,7 +227,12 @@ walk.
 
 The line queue writes its free entry at the write pointer in every clock.
 A push only moves the pointer, so the late push decision drives no data
-enable.
+enable. The queue holds 16 lines of 648 bits in flops, enough for the
+longest parity window (15 clocks) at one read per clock. A line that ends
+in phase 3 never takes the bypass, and because only a burst that starts in
+phase 0 ends there, that choice also follows from ``count_reg``. The check
+of the word after a completed line adds one term to two fault conditions of
+the walk and one register for the phase 3 case.
 
 7.2 ECC Output Register
 -----------------------

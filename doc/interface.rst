@@ -290,13 +290,20 @@ INT_STATUS.RD_TIMING. In the clock of a fault every outstanding read is
 discarded, and none of their data is delivered. The reads are issued again
 by the read return recovery of section 8.5.
 
+A word in the CK directly after a completed burst that does not start the
+next open read is reported as LATE, or as SPURIOUS when that read is already
+discarded or no read is open, and the completed line is not delivered. Such
+a word shows that the burst may have been taken from a stray word and the
+first three words of a late burst.
+
 A completed line is released to its port no earlier than ERR_WINDOW.PAR_WIN
 clocks plus one clock after its read was issued, so that a parity alert can
-still discard it (section 8.4). Lines are released in issue order, one per
-clock, and up to four lines can wait for their release. A line that finds
-the four places full, and a read issued while 32 reads are outstanding, are
-reported as LATE. PAR_WIN should therefore exceed the shortest read return
-time by no more than four clocks.
+still discard it (section 8.4). A line whose fourth word arrives in the last
+CK of a clock waits one more clock, so that the word after it has been
+checked. Lines are released in issue order, one per clock. Up to 16 lines
+can wait for their release, which holds every line of a read stream at one
+read per clock for any PAR_WIN up to 15. A read issued while 32 reads are
+outstanding is reported as LATE.
 
 5.4 ODT
 -------
@@ -591,9 +598,14 @@ With FEATURE.REF set, each enabled rank gets a REF every tREFI, or every
 tREFI/2 and tREFI/4 in fine-granularity 2x and 4x mode (FEATURE.FGR), rank 1
 offset from rank 0 by half an interval. Up to REF2.POSTPONE refreshes (eight
 by default, scaled by two and four in 2x and 4x mode) are postponed while
-traffic is pending, and up to REF2.PULLIN are pulled in while the rank is
-idle. A rank at the postponement limit takes no new request until it has
-been refreshed. With FEATURE.DRIFT set, an owed REF is also placed while
+the rank has traffic, and up to REF2.PULLIN are pulled in while the rank is
+idle. A rank has traffic while a request for it is queued and for 8 clocks
+after its last queued request or command. A POSTPONE above 8 is taken as
+8, the limit of JESD79-4, section Refresh Command. A REF is also urgent once
+8 intervals (16 in 2x and 32 in 4x mode) have passed since the last REF of
+the rank, whatever the number owed, so that pulled-in REFs followed by
+postponed ones never leave more than 9 tREFI between two REFs. A rank at
+the postponement limit takes no new request until it has been refreshed. With FEATURE.DRIFT set, an owed REF is also placed while
 traffic is pending once fewer than two postponements are left, so that
 drift tracking gets its windows under steady traffic. The number of REFs is
 unchanged. While training runs on a rank, that rank is refreshed only when
@@ -719,12 +731,16 @@ step again from PREA without counting a retry.
 
 Drift tracking runs when DRIFT_CFG.EN and FEATURE.DRIFT are set and
 training has finished. Every DRIFT_CFG.INTERVAL times 16 clocks it starts a
-round on each present rank. A round takes MEAS measurements and then
-updates every lane. A measurement waits until the rank is awake with no
-self-refresh or power-down entry wanted and at least two REFs of
-postponement left, so the longest measurement must fit in two tREFI. It
-places PREA and the MPR entry (MR3 copy with A2 set), waits tMOD, and walks
-the PROBE offset of every lane from -RANGE to +RANGE. At each offset
+round on each present rank. The wait is counted against the current
+INTERVAL, so a new value applies to a wait under way. A round takes MEAS
+measurements and then updates every lane. A measurement waits until the
+rank is awake with no self-refresh or power-down entry wanted, no owed REF
+that the refresh unit would place at once, and at least two REFs of
+postponement left. A measurement that has held the rank for two refresh
+intervals (tREFI, tREFI/2 or tREFI/4 by FEATURE.FGR) is stopped like one
+hit by an urgent refresh, so the longest measurement must fit in two
+intervals. It places PREA and the MPR entry (MR3 copy with A2 set), waits
+tMOD, and walks the PROBE offset of every lane from -RANGE to +RANGE. At each offset
 DRIFT_CFG1.SAMPLES MPR reads are placed, and the offset passes on a lane
 when more than half of them match DRIFT_CFG1.MPR. PROBE is then written
 back to 0, MPR mode is left with the MR3 copy, and tMOD is waited. While a
@@ -740,12 +756,13 @@ taken. A median above 0 moves RDOFS up by one tap and a median below 0
 moves it down by one tap, and a lane with an invalid measurement is left
 alone. No update moves RDOFS by more than one tap.
 
-An urgent refresh, a self-refresh request, a new training run or a mode
-restore by the error unit stops the measurement at the next point where no
+An urgent refresh, the end of the two intervals, a self-refresh request, a
+new training run or a mode restore by the error unit stops the measurement at the next point where no
 read is open. Drift then waits for its outstanding MPR reads and discards
 the partial measurement without moving a tap. After a refresh or
 self-refresh request, PROBE is written to 0, MPR mode is left and the
-measurement is taken again in the next window. Before training, MPR mode is
+measurement is taken again in the next window, which opens once the owed
+REFs of an idle rank have been placed. Before training, MPR mode is
 left with no tap write, because training clears the offsets itself. After
 a mode restore, the measurement starts again from PREA.
 
@@ -1489,10 +1506,11 @@ The following limits are seen at the ports and registers:
   in the parity window can leave a device at its previous VREFDQ.
 * A parity error on a command of the recovery itself is recovered only by the
   alert it raises, which restarts the recovery.
-* With DFI1.RD_TOL above 0, a stray word directly before a late burst and
-  inside its start window is taken as the burst's first word. The burst's
-  real fourth word is then reported as LATE, but the shifted line can already
-  have been released when the parity window is shorter than the read return
-  time. RD_TOL of 0 closes this case.
+* A stray word directly before a late burst is taken as the burst's first
+  word. When the burst's real fourth word falls on the first CK of the next
+  read, and the next read is late by one CK as well, that word starts the
+  next read's burst, so both lines are shifted by one word. Only the word
+  after the last shifted burst is reported, and a line of the run that has
+  passed its parity window by then has already been delivered.
 * Training writes and reads the row, bank group and bank of TRN_CFG2 on every
   device, so that location must hold no data needed after training.

@@ -400,7 +400,12 @@ A completed line is released in the first clock in which ``err_now`` minus
 its issue time is at least the parity window, so ``rret_valid``, the merge
 and ``mrd_valid`` follow at least the parity window plus one clock after
 issue. Lines are released in issue order, one per clock, and a line that
-must wait is held in a four-line release queue.
+must wait is held in a release queue of 16 lines. A line whose fourth word
+is in phase 3 is always held for at least one clock, because the word stage
+checks the CK after the fourth word before the line may leave. A word in
+that CK that starts no burst is reported even while a discard or
+``rd_quiet`` would hide it (as ``SCD_RDF_SPURIOUS`` when the read it falls
+before is discarded), so that the line is dropped and read again.
 
 A tag on ``rd_fail_valid`` is completed from the request information table
 with no DRAM data. A read entry returns an all-zero line with
@@ -493,8 +498,15 @@ never set on it.
 
 The refresh unit gives drift its windows. ``maint_ok[r]`` is high while
 rank r is in use, awake, with no self-refresh or power-down entry wanted,
-no refresh sequence of its own running on it, and at least two more REFs of
-postponement left before the refresh turns urgent. ``maint_abort[r]`` is
+no refresh sequence of its own running on it, no owed REF that it would
+place now (the rank has no traffic, or drift needs refresh kept up), and at
+least two more REFs of postponement left before the refresh turns urgent.
+The unit counts rank r as having traffic while ``rank_pending[r]`` is high
+and for 8 clocks after it or after a command of another source to the
+rank. A REF is urgent at the postponement limit and also once 8 intervals
+(scaled by the fine-granularity mode) have passed since the rank's last
+REF. Drift itself stops a measurement that has held its rank for two
+refresh intervals. ``maint_abort[r]`` is
 high while a refresh of rank r is urgent, or while a self-refresh entry is
 wanted and the rank is not in self-refresh.
 
