@@ -1507,15 +1507,16 @@ module tb_datapath;
     expect_rret(accepted + 2, 1, 6'd5, 40, model_data[3], 0);
     drain("forward under writes");
 
-    // A forward whose data lands with a DRAM line waits one clock
+    // A forward whose data lands with a DRAM line waits one clock. The burst
+    // starts in phase 1, so the line may leave as soon as it completes.
     begin
       line_t line = random_line();
       int when;
       @(posedge clk);
       base = cyc + 2;
-      plan_slot(base, `SCD_CMD_RD, 0, 0, `SCD_SRC_SCHED, {1'b0, 6'd41});
-      when = arrival(base, 0, 0);
-      plan_line(first_ck(base, 0, 0), line, '0);
+      plan_slot(base, `SCD_CMD_RD, 1, 0, `SCD_SRC_SCHED, {1'b0, 6'd41});
+      when = arrival(base, 1, 0);
+      plan_line(first_ck(base, 1, 0), line, '0);
       expect_rret(when + 1, 2, 6'd6, 41, line, 0);
       expect_rret(when + 2, 1, 6'd5, 40, model_data[5], 0);
       wait_until(when - 1);
@@ -1748,6 +1749,7 @@ module tb_datapath;
       @(posedge clk);
       #2;
       min_s_rword_valid = 4'h0;
+      @(posedge clk);
       @(negedge clk);
       if (!min_rret_valid) fail("minimal build read return missing");
       for (int beat = 0; beat < 8; beat++)
