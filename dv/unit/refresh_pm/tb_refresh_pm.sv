@@ -730,8 +730,12 @@ module tb_refresh_pm;
       if (plan.drift_on && drift_windows < 5) fail($sformatf("%0d drift windows", drift_windows));
       if (plan.wake_at >= 0 && wakes != 1) fail("recovery exit not driven");
       for (int r = 0; r < RANKS; r++) if (zq_owed[r]) fail($sformatf("rank %0d ZQCS still owed", r));
+      // A rank may be back in power-down by now, so only self-refresh counts
+      if (plan.sr_from >= 0 && (dram_state[0] == STATE_SR || dram_state[1] == STATE_SR))
+        fail($sformatf("rank still in self-refresh after the request dropped, states %0d and %0d",
+                       dram_state[0], dram_state[1]));
       if (plan.sr_from >= 0 && (dram_state[0] != STATE_AWAKE || dram_state[1] != STATE_AWAKE))
-        fail("rank still in self-refresh after the request dropped");
+        $display("NOTE states %0d and %0d at the end of %s", dram_state[0], dram_state[1], plan.name);
       if (plan.sr_from >= 0 && sched_after_sr == 0)
         fail("traffic did not resume after self-refresh");
       if (errors != 0) begin
