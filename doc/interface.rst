@@ -731,8 +731,7 @@ step again from PREA without counting a retry.
 
 Drift tracking runs when DRIFT_CFG.EN and FEATURE.DRIFT are set and
 training has finished. Every DRIFT_CFG.INTERVAL times 16 clocks it starts a
-round on each present rank. The wait is counted against the current
-INTERVAL, so a new value applies to a wait under way. A round takes MEAS
+round on each present rank. A round takes MEAS
 measurements and then updates every lane. A measurement waits until the
 rank is awake with no self-refresh or power-down entry wanted, no owed REF
 that the refresh unit would place at once, and at least two REFs of

@@ -401,12 +401,12 @@ module scd_drift #(
             meas_reg <= 3'd0;
             rank_reg <= 1'b0;
             if (!enabled || !train_done) begin
-              interval_reg <= 20'd0;
-            end else if (interval_reg >= {interval, 4'h0}) begin
-              interval_reg <= 20'd0;
+              interval_reg <= {interval, 4'h0};
+            end else if (interval_reg == 20'd0) begin
+              interval_reg <= {interval, 4'h0};
               state_reg    <= ST_WAIT_OK;
             end else begin
-              interval_reg <= interval_reg + 20'd1;
+              interval_reg <= interval_reg - 20'd1;
             end
           end
 
