@@ -1,32 +1,20 @@
 [tasks]
-read
-write
-read_cover
-write_cover
+port
+port_cover
 
 [options]
-read: mode bmc
-read: depth 8
-write: mode bmc
-write: depth 8
-read_cover: mode cover
-read_cover: vcd off
-read_cover: depth 8
-write_cover: mode cover
-write_cover: vcd off
-write_cover: depth 8
+port: mode bmc
+port: depth 8
+port_cover: mode cover
+port_cover: vcd off
+port_cover: depth 8
 
 [engines]
-read: abc bmc3
-write: abc bmc3
-read_cover: smtbmc yices
-write_cover: smtbmc yices
+port: abc bmc3
+port_cover: smtbmc yices
 
 [script]
-write_cover: read_slang -D FORMAL -G WRITES=1 -I common --top scd_axi_formal common/scd_fifo.v common/scd_ram_1r1w.v axi/scd_axi_port*.v scd_axi_order_rules.sv scd_axi_formal.sv
-read_cover: read_slang -D FORMAL -I common --top scd_axi_formal common/scd_fifo.v common/scd_ram_1r1w.v axi/scd_axi_port*.v scd_axi_order_rules.sv scd_axi_formal.sv
-read: read_slang -D FORMAL -I common --top scd_axi_formal common/scd_fifo.v common/scd_ram_1r1w.v axi/scd_axi_port*.v scd_axi_order_rules.sv scd_axi_formal.sv
-write: read_slang -D FORMAL -G WRITES=1 -I common --top scd_axi_formal common/scd_fifo.v common/scd_ram_1r1w.v axi/scd_axi_port*.v scd_axi_order_rules.sv scd_axi_formal.sv
+read_slang -D FORMAL -I common --top scd_axi_formal common/scd_fifo.v common/scd_ram_1r1w.v axi/scd_axi_port*.v scd_axi_order_rules.sv scd_axi_formal.sv
 prep -top scd_axi_formal
 flatten
 memory_map

@@ -10,16 +10,19 @@ out=$(realpath -m "../../${BUILD:-build}/formal")
 mkdir -p "$out"
 command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
 
-# every task, JOBS at a time
+# every task, JOBS at a time; the long full_* tasks only with FORMAL_FULL=1
 names=()
+skipped=()
 for file in *.sby; do
   proof=${file%.sby}
   for task in $(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$file"); do
+    case $task in full_*) [ "${FORMAL_FULL:-0}" = 1 ] || { skipped+=("${proof}_$task"); continue; } ;; esac
     name=${proof}_$task
     names+=("$name")
     echo "$file $task $name"
   done
 done >"$out/tasks.txt"
+for name in "${skipped[@]}"; do echo "SKIP formal/$name (full task, FORMAL_FULL=1 runs it)"; done
 export out
 xargs -P "${JOBS:-$(nproc)}" -L 1 bash -c 'sby -f -d "$out/$3" "$1" "$2" >"$out/$3.log" 2>&1' _ <"$out/tasks.txt"
 

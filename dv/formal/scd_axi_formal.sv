@@ -7,8 +7,7 @@ module scd_axi_formal #(
     parameter [`SCD_REQ_PORT_W-1:0] PORT_ID   = 3'd1,
     parameter                       LINES     = 6,
     parameter                       MAX_LEN   = 3,
-    parameter                       ADDR_BITS = 8,
-    parameter                       WRITES    = 0
+    parameter                       ADDR_BITS = 8
 ) (
     input logic                       clk,
     input logic                       aw_id,
@@ -50,12 +49,12 @@ module scd_axi_formal #(
   wire [`SCD_AXI_ADDR_W-1:0] s_axi_awaddr = `SCD_AXI_ADDR_W'(aw_addr);
   wire [`SCD_AXI_ADDR_W-1:0] s_axi_araddr = `SCD_AXI_ADDR_W'(ar_addr);
 
-  // one direction per task, the other tied off
-  wire s_axi_awvalid = (WRITES != 0) && aw_valid;
-  wire s_axi_wvalid = (WRITES != 0) && w_valid;
-  wire s_axi_arvalid = (WRITES == 0) && ar_valid;
-  wire ret_go = (WRITES == 0) && ret_want;
-  wire ret_other = (WRITES == 0) && ret_foreign;
+  // reads and writes of both IDs live together
+  wire s_axi_awvalid = aw_valid;
+  wire s_axi_wvalid = w_valid;
+  wire s_axi_arvalid = ar_valid;
+  wire ret_go = ret_want;
+  wire ret_other = ret_foreign;
 
   // ==========================================================================
   // Reset in the first clock only
@@ -313,24 +312,37 @@ module scd_axi_formal #(
   wire data_ok = (s_axi_rdata[TAG-1:0] == r_expect_line[TAG-1:0]) &&
                  (s_axi_rdata[TAG] == r_expect_half);
 
-  // two bursts of one ID answered
+  // two bursts of one ID answered, and a read and a write of one ID open
   logic [1:0] lasts_reg;
-  always_ff @(posedge clk) begin
-    if (!rst_n) lasts_reg <= '0;
-    else if (s_axi_rvalid && s_axi_rready && s_axi_rlast && !s_axi_rid[0] && (lasts_reg != 2'd2))
-      lasts_reg <= lasts_reg + 1'b1;
-  end
-
   logic [1:0] bs_reg;
+  logic       both_reg;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) bs_reg <= '0;
-    else if (s_axi_bvalid && s_axi_bready && !s_axi_bid[0] && (bs_reg != 2'd2))
-      bs_reg <= bs_reg + 1'b1;
+    if (!rst_n) begin
+      lasts_reg <= '0;
+      bs_reg <= '0;
+    end else begin
+      if (s_axi_rvalid && s_axi_rready && s_axi_rlast && !s_axi_rid[0] && (lasts_reg != 2'd2))
+        lasts_reg <= lasts_reg + 1'b1;
+      if (s_axi_bvalid && s_axi_bready && !s_axi_bid[0] && (bs_reg != 2'd2))
+        bs_reg <= bs_reg + 1'b1;
+    end
+  end
+
+  always_comb begin
+    both_reg = 1'b0;
+    for (int i = 0; i < 8; i++)
+    for (int j = 0; j < 8; j++)
+    if (u_rules.ar_live[i] && u_rules.aw_live[j] && (u_rules.ar_id[i] == u_rules.aw_id[j]))
+      both_reg = 1'b1;
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && (WRITES == 0)) c_two_bursts : cover (lasts_reg == 2'd2);
-    if (rst_n && (WRITES != 0)) c_two_writes : cover (bs_reg == 2'd2);
+    if (rst_n) begin
+      c_two_bursts : cover (lasts_reg == 2'd2);
+      c_two_writes : cover (bs_reg == 2'd2);
+      c_read_and_write : cover (both_reg && s_axi_rvalid && s_axi_bvalid);
+    end
   end
 
   // the shadow lists hold seven bursts of each kind
@@ -338,15 +350,12 @@ module scd_axi_formal #(
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      if (WRITES == 0) begin
-        a_read_order : assert (!viol_r_extra && !viol_r_last && !viol_r_interleave);
-        a_read_resp : assert (!viol_r_resp);
-        a_read_data : assert (!r_expect_valid || (s_axi_rresp == 2'b10) || data_ok);
-        a_read_id : assert (!s_axi_rvalid || (s_axi_rid[`SCD_AXI_ID_W-1:1] == '0));
-      end else begin
-        a_write_resp : assert (!viol_b_extra && !viol_b_early && !viol_b_resp);
-        a_write_id : assert (!s_axi_bvalid || (s_axi_bid[`SCD_AXI_ID_W-1:1] == '0));
-      end
+      a_read_order : assert (!viol_r_extra && !viol_r_last && !viol_r_interleave);
+      a_read_resp : assert (!viol_r_resp);
+      a_read_data : assert (!r_expect_valid || (s_axi_rresp == 2'b10) || data_ok);
+      a_read_id : assert (!s_axi_rvalid || (s_axi_rid[`SCD_AXI_ID_W-1:1] == '0));
+      a_write_resp : assert (!viol_b_extra && !viol_b_early && !viol_b_resp);
+      a_write_id : assert (!s_axi_bvalid || (s_axi_bid[`SCD_AXI_ID_W-1:1] == '0));
     end
   end
 

@@ -13,7 +13,11 @@ module scd_sched_formal #(
     parameter FAIR            = 3,
     parameter RETURN          = 4,
     parameter SLACK           = 64,
-    parameter CHECK_AGE       = 0
+    parameter CHECK_AGE       = 0,
+    parameter RECOVERY        = 1,
+    parameter RANK_HOLD       = 1,
+    parameter CRC_WIN         = 2,
+    parameter RETAIN          = 3
 ) (
     input logic                  clk,
     input logic                  s_ins_valid,
@@ -33,7 +37,19 @@ module scd_sched_formal #(
     input logic [           7:0] hint_wr,
     input logic [           7:0] hint_act,
     input logic [           7:0] hint_pre,
-    input logic                  done_early
+    input logic                  done_early,
+    input logic                  freeze_in,
+    input logic                  rd_hold_in,
+    input logic                  rank_hold_in,
+    input logic                  rb_in,
+    input logic                  rb_rd_all,
+    input logic [`SCD_TIME_W-1:0] rb_rd_since,
+    input logic                  rb_rd_count,
+    input logic                  rb_fail_valid,
+    input logic [ `SCD_TAG_W-1:0] rb_fail_tag,
+    input logic                  rb_wr_en,
+    input logic [`SCD_TIME_W-1:0] rb_wr_since,
+    input logic [`SCD_TIME_W-1:0] err_start
 );
 
   // ==========================================================================
@@ -69,17 +85,40 @@ module scd_sched_formal #(
     cfg_sched[`SCD_SCH_AGE_CAP] = 16'(AGE_CAP);
     cfg_sched[`SCD_SCH_PAGE_TO] = 16'd4;
     cfg_sched[`SCD_SCH_FWD_WAIT] = 8'd2;
-    cfg_sched[`SCD_SCH_RETAIN] = 8'd0;
+    cfg_sched[`SCD_SCH_RETAIN] = 8'(RETAIN);
     cfg_err = '0;
     cfg_err[`SCD_ERR_PAR_WIN] = 8'd1;
-    cfg_err[`SCD_ERR_CRC_WIN] = 8'd1;
+    cfg_err[`SCD_ERR_CRC_WIN] = 8'(CRC_WIN);
     cfg_err[`SCD_ERR_RD_RETRY] = 4'd1;
     cfg_feat = '0;
     cfg_feat[`SCD_FEAT_ECC] = (ECC != 0);
   end
 
+  // the clock starts anywhere, so that issue times wrap
   logic [TW-1:0] err_now;
-  always_ff @(posedge clk) err_now <= rst_n ? err_now + 1'b1 : '0;
+  always_ff @(posedge clk) err_now <= rst_n ? err_now + 1'b1 : err_start;
+
+  // ==========================================================================
+  // Error unit: holds and rollbacks
+  // ==========================================================================
+  wire err_freeze = (RECOVERY != 0) && freeze_in;
+  wire err_rd_hold = (RECOVERY != 0) && rd_hold_in;
+  wire rb_valid = (RECOVERY != 0) && rb_in;
+  wire [RANKS-1:0] rank_hold = RANKS'((RANK_HOLD != 0) && rank_hold_in);
+
+  logic freeze_reg;
+  logic rd_hold_reg;
+  always_ff @(posedge clk) begin
+    freeze_reg  <= rst_n && err_freeze;
+    rd_hold_reg <= rst_n && err_rd_hold;
+  end
+
+  // A rollback comes under a hold raised at least one clock before, and
+  // writes roll back only under the freeze of the alert recovery.
+  always_comb begin
+    if (!rst_n) assume (!rb_valid);
+    if (rb_valid) assume ((err_freeze && freeze_reg) || (err_rd_hold && rd_hold_reg && !rb_wr_en));
+  end
 
   // ==========================================================================
   // Design under proof
@@ -158,7 +197,7 @@ module scd_sched_formal #(
       .wr_free_ge1   (wr_free_ge1),
       .wr_free_ge2   (wr_free_ge2),
       .wr_free_idx   (wr_free_idx),
-      .rank_hold     ('0),
+      .rank_hold     (rank_hold),
       .bank_open     (bank_open),
       .bank_row      (bank_row),
       .bank_rd_ok    (hint_rd[NB-1:0]),
@@ -205,17 +244,17 @@ module scd_sched_formal #(
       .rank_pending  (rank_pending),
       .queues_empty  (queues_empty),
       .err_now       (err_now),
-      .err_freeze    (1'b0),
-      .err_rd_hold   (1'b0),
+      .err_freeze    (err_freeze),
+      .err_rd_hold   (err_rd_hold),
       .cfg_err       (cfg_err),
-      .rb_valid      (1'b0),
-      .rb_rd_all     (1'b0),
-      .rb_rd_since   ('0),
-      .rb_rd_count   (1'b0),
-      .rb_fail_valid (1'b0),
-      .rb_fail_tag   ('0),
-      .rb_wr_en      (1'b0),
-      .rb_wr_since   ('0),
+      .rb_valid      (rb_valid),
+      .rb_rd_all     (rb_rd_all),
+      .rb_rd_since   (rb_rd_since),
+      .rb_rd_count   (rb_rd_count),
+      .rb_fail_valid (rb_fail_valid),
+      .rb_fail_tag   (rb_fail_tag),
+      .rb_wr_en      (rb_wr_en),
+      .rb_wr_since   (rb_wr_since),
       .rd_fail_valid (rd_fail_valid),
       .rd_fail_tag   (rd_fail_tag)
   );
@@ -381,7 +420,7 @@ module scd_sched_formal #(
 
   // ==========================================================================
   // Data path: forwards taken while no WR is on the slot bus, lines returned
-  // in issue order within RETURN clocks
+  // in issue order within RETURN clocks, failed reads completed like lines
   // ==========================================================================
   wire slot_wr = sv_reg[2] && ((sc_reg[2*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_WR) ||
                                (sc_reg[2*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_WRA));
@@ -393,10 +432,14 @@ module scd_sched_formal #(
   localparam AW = $clog2(RETURN + 1);
   logic [QN-1:0][`SCD_TAG_W-1:0] ret_tag;
   logic [QN-1:0] ret_keep;
+  logic [QN-1:0] ret_dram;
+  logic [QN-1:0][TW-1:0] ret_time;
   logic [QN-1:0][AW-1:0] ret_age;
   logic [QW-1:0] ret_count;
 
-  wire ret_pop = (ret_count != '0) && (ret_age[0] >= 2) && (done_early || (ret_age[0] >= RETURN));
+  // no line is released in the clock of a rollback
+  wire ret_pop = !rb_valid && (ret_count != '0) && (ret_age[0] >= 2) &&
+                 (done_early || (ret_age[0] >= RETURN));
   wire [`SCD_TAG_W-1:0] head = ret_tag[0];
 
   assign rd_done_valid  = ret_pop && !head[`SCD_TAG_WRQ];
@@ -406,40 +449,90 @@ module scd_sched_formal #(
   assign rmw_done_keep  = ret_keep[0];
 
   // scrub keep chosen once per entry
+  localparam WIW = $clog2(WR_ENTRIES);
   logic [WR_ENTRIES-1:0] keep_reg;
+  logic [WR_ENTRIES-1:0] scrub_reg;
   always_ff @(posedge clk) begin
-    if (s_ins_valid && s_ins_write)
-      keep_reg[wr_free_idx[$clog2(WR_ENTRIES)-1:0]] <= !s_ins_scrub || s_ins_keep;
+    if (s_ins_valid && s_ins_write) begin
+      keep_reg[wr_free_idx[WIW-1:0]]  <= !s_ins_scrub || s_ins_keep;
+      scrub_reg[wr_free_idx[WIW-1:0]] <= s_ins_scrub;
+    end
+  end
+
+  // The error unit rolls back only once no read is outstanding, so every
+  // DRAM line still queued here has been discarded and must be selected.
+  function automatic logic at_or_after(input logic [TW-1:0] t, input logic [TW-1:0] since);
+    logic [TW-1:0] gap;
+    gap = t - since;
+    at_or_after = !gap[TW-1];
+  endfunction
+
+  always_comb begin
+    if (rb_valid) assume (!slot_rd);
+    for (int i = 0; i < QN; i++)
+    if (rb_valid && (QW'(i) < ret_count) && ret_dram[i])
+      assume (rb_rd_all || at_or_after(ret_time[i], rb_rd_since));
   end
 
   logic [QN-1:0][`SCD_TAG_W-1:0] next_tag;
   logic [QN-1:0] next_keep;
+  logic [QN-1:0] next_dram;
+  logic [QN-1:0][TW-1:0] next_time;
   logic [QN-1:0][AW-1:0] next_age;
   logic [QW-1:0] next_count;
 
   always_comb begin
     next_tag   = ret_tag;
     next_keep  = ret_keep;
+    next_dram  = ret_dram;
+    next_time  = ret_time;
     next_count = ret_count;
     for (int i = 0; i < QN; i++)
     next_age[i] = (ret_age[i] == AW'(RETURN)) ? ret_age[i] : ret_age[i] + 1'b1;
-    if (ret_pop) begin
+    if (rb_valid) begin
+      // discarded lines leave, forwards and failed reads stay in order
+      next_count = '0;
+      for (int i = 0; i < QN; i++) begin
+        if ((QW'(i) < ret_count) && !ret_dram[i]) begin
+          next_tag[next_count]  = ret_tag[i];
+          next_keep[next_count] = ret_keep[i];
+          next_dram[next_count] = 1'b0;
+          next_time[next_count] = ret_time[i];
+          next_age[next_count]  = next_age[i];
+          next_count = next_count + 1'b1;
+        end
+      end
+    end else if (ret_pop) begin
       for (int i = 0; i < QN - 1; i++) begin
         next_tag[i]  = next_tag[i+1];
         next_keep[i] = next_keep[i+1];
+        next_dram[i] = next_dram[i+1];
+        next_time[i] = next_time[i+1];
         next_age[i]  = next_age[i+1];
       end
       next_count = next_count - 1'b1;
     end
     if (slot_rd) begin
       next_tag[next_count] = st_reg[2*`SCD_TAG_W+:`SCD_TAG_W];
-      next_keep[next_count] = keep_reg[st_reg[2*`SCD_TAG_W+:$clog2(WR_ENTRIES)]];
+      next_keep[next_count] = keep_reg[st_reg[2*`SCD_TAG_W+:WIW]];
+      next_dram[next_count] = 1'b1;
+      next_time[next_count] = err_now;
       next_age[next_count] = '0;
       next_count = next_count + 1'b1;
     end
     if (fwd_take) begin
       next_tag[next_count] = {1'b0, fwd_rd_entry};
       next_keep[next_count] = 1'b1;
+      next_dram[next_count] = 1'b0;
+      next_time[next_count] = err_now;
+      next_age[next_count] = '0;
+      next_count = next_count + 1'b1;
+    end
+    if (rd_fail_valid) begin
+      next_tag[next_count] = rd_fail_tag;
+      next_keep[next_count] = !rd_fail_tag[`SCD_TAG_WRQ] || !scrub_reg[rd_fail_tag[WIW-1:0]];
+      next_dram[next_count] = 1'b0;
+      next_time[next_count] = err_now;
       next_age[next_count] = '0;
       next_count = next_count + 1'b1;
     end
@@ -451,12 +544,16 @@ module scd_sched_formal #(
       for (int i = 0; i < QN; i++) begin
         ret_tag[i]  <= '0;
         ret_keep[i] <= 1'b0;
+        ret_dram[i] <= 1'b0;
+        ret_time[i] <= '0;
         ret_age[i]  <= '0;
       end
     end else begin
       ret_count <= next_count;
       ret_tag   <= next_tag;
       ret_keep  <= next_keep;
+      ret_dram  <= next_dram;
+      ret_time  <= next_time;
       ret_age   <= next_age;
     end
   end
@@ -464,6 +561,14 @@ module scd_sched_formal #(
   // ==========================================================================
   // Rules
   // ==========================================================================
+  // The write queue's retirement is taken from inside the scheduler.
+  wire  [WR_ENTRIES-1:0] wr_retire = u_sched.wr_freeing;
+
+  logic                  viol_alloc;
+  logic                  viol_done;
+  logic                  viol_retire;
+  logic                  viol_fail_report;
+  logic                  viol_hold;
   logic viol_read_pick;
   logic viol_write_pick;
   logic viol_merge_pick;
@@ -496,12 +601,17 @@ module scd_sched_formal #(
       .cfg_feat              (cfg_feat),
       .rd_free_idx           (rd_free_idx),
       .wr_free_idx           (wr_free_idx),
-      .rank_hold             (2'b00),
+      .rank_hold             (2'(rank_hold)),
       .mode_hold             (2'b00),
       .m_cas_valid           (m_cas_valid),
       .m_cas_write           (m_cas_write),
       .m_cas_tag             (m_cas_tag),
+      .m_cas_rank            (m_cas_rank),
       .cas_accept            (cas_accept),
+      .m_act_valid           (m_act_valid),
+      .m_act_rank            (m_act_rank),
+      .m_pre_valid           (m_pre_valid),
+      .m_pre_rank            (m_pre_rank),
       .slot_valid            (slot_valid),
       .slot_cmd              (slot_cmd),
       .slot_src              (slot_src),
@@ -516,17 +626,25 @@ module scd_sched_formal #(
       .rmw_done_entry        (rmw_done_entry),
       .rmw_done_keep         (rmw_done_keep),
       .err_now               (err_now),
-      .err_freeze            (1'b0),
-      .err_rd_hold           (1'b0),
-      .rb_valid              (1'b0),
-      .rb_rd_en              (1'b0),
-      .rb_rd_all             (1'b0),
-      .rb_rd_since           ('0),
-      .rb_rd_count           (1'b0),
-      .rb_fail_valid         (1'b0),
-      .rb_fail_tag           ('0),
-      .rb_wr_en              (1'b0),
-      .rb_wr_since           ('0),
+      .err_freeze            (err_freeze),
+      .err_rd_hold           (err_rd_hold),
+      .rb_valid              (rb_valid),
+      .rb_rd_en              (1'b1),
+      .rb_rd_all             (rb_rd_all),
+      .rb_rd_since           (rb_rd_since),
+      .rb_rd_count           (rb_rd_count),
+      .rb_fail_valid         (rb_fail_valid),
+      .rb_fail_tag           (rb_fail_tag),
+      .rb_wr_en              (rb_wr_en),
+      .rb_wr_since           (rb_wr_since),
+      .rd_fail_valid         (rd_fail_valid),
+      .rd_fail_tag           (rd_fail_tag),
+      .wr_retire             (wr_retire),
+      .viol_alloc            (viol_alloc),
+      .viol_done             (viol_done),
+      .viol_retire           (viol_retire),
+      .viol_fail_report      (viol_fail_report),
+      .viol_hold             (viol_hold),
       .viol_read_pick        (viol_read_pick),
       .viol_write_pick       (viol_write_pick),
       .viol_merge_pick       (viol_merge_pick),
@@ -541,10 +659,21 @@ module scd_sched_formal #(
   // ==========================================================================
   // Properties
   // ==========================================================================
+  // a read issued again after a rollback
+  logic [RD_ENTRIES-1:0] rolled_reg;
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < RD_ENTRIES; e++) begin
+      if (!rst_n || (s_ins_valid && !s_ins_write && (rd_free_idx == IW'(e)))) rolled_reg[e] <= 1'b0;
+      else if (u_rules.rd_back[e]) rolled_reg[e] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && (CHECK_AGE == 0)) begin
       a_pick :
-      assert (!viol_read_pick && !viol_write_pick && !viol_merge_pick && !viol_forward_pick);
+      assert (!viol_alloc && !viol_read_pick && !viol_write_pick && !viol_merge_pick &&
+              !viol_forward_pick && !viol_done && !viol_retire && !viol_fail_report &&
+              !viol_hold);
       a_order :
       assert (!viol_read_after_write && !viol_forward_source && !viol_write_after_read &&
                         !viol_write_after_write);
@@ -552,6 +681,10 @@ module scd_sched_formal #(
     if (rst_n && (CHECK_AGE != 0)) a_age : assert (!viol_age);
     if (rst_n) c_forward : cover (fwd_take);
     if (rst_n) c_write : cover (cas_take && m_cas_write);
+    if (rst_n) c_retire : cover (wr_retire != '0);
+    if (rst_n) c_write_back : cover (u_rules.wr_back != '0);
+    if (rst_n) c_reissue :
+      cover (cas_take && !m_cas_tag[`SCD_TAG_WRQ] && rolled_reg[m_cas_tag[$clog2(RD_ENTRIES)-1:0]]);
   end
 
 endmodule

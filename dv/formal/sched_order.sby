@@ -22,10 +22,10 @@ age: abc bmc3
 cover: smtbmc yices
 
 [script]
-cover: read_slang -D FORMAL -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
+cover: read_slang -D FORMAL -G ECC=1 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
 order: read_slang -D FORMAL -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
 order_ecc: read_slang -D FORMAL -G ECC=1 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
-age: read_slang -D FORMAL -G CHECK_AGE=1 -G AGE_CAP=2 -G FAIR=2 -G RETURN=2 -G SLACK=32 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
+age: read_slang -D FORMAL -G CHECK_AGE=1 -G AGE_CAP=2 -G FAIR=2 -G RETURN=2 -G SLACK=32 -G CRC_WIN=1 -G RETAIN=0 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
 prep -top scd_sched_formal
 flatten
 memory_map

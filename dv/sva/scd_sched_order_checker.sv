@@ -30,7 +30,12 @@ module scd_sched_order_checker #(
     input logic                              m_cas_valid,
     input logic                              m_cas_write,
     input logic [            `SCD_TAG_W-1:0] m_cas_tag,
+    input logic                              m_cas_rank,
     input logic                              cas_accept,
+    input logic                              m_act_valid,
+    input logic                              m_act_rank,
+    input logic                              m_pre_valid,
+    input logic                              m_pre_rank,
     input logic [           `SCD_PHASES-1:0] slot_valid,
     input logic [`SCD_PHASES*`SCD_CMD_W-1:0] slot_cmd,
     input logic [`SCD_PHASES*`SCD_SRC_W-1:0] slot_src,
@@ -54,9 +59,17 @@ module scd_sched_order_checker #(
     input logic                              rb_fail_valid,
     input logic [            `SCD_TAG_W-1:0] rb_fail_tag,
     input logic                              rb_wr_en,
-    input logic [           `SCD_TIME_W-1:0] rb_wr_since
+    input logic [           `SCD_TIME_W-1:0] rb_wr_since,
+    input logic                              rd_fail_valid,
+    input logic [            `SCD_TAG_W-1:0] rd_fail_tag,
+    input logic [            WR_ENTRIES-1:0] wr_freeing
 );
 
+  logic viol_alloc;
+  logic viol_done;
+  logic viol_retire;
+  logic viol_fail_report;
+  logic viol_hold;
   logic viol_read_pick;
   logic viol_write_pick;
   logic viol_merge_pick;
@@ -94,7 +107,12 @@ module scd_sched_order_checker #(
       .m_cas_valid           (m_cas_valid),
       .m_cas_write           (m_cas_write),
       .m_cas_tag             (m_cas_tag),
+      .m_cas_rank            (m_cas_rank),
       .cas_accept            (cas_accept),
+      .m_act_valid           (m_act_valid),
+      .m_act_rank            (m_act_rank),
+      .m_pre_valid           (m_pre_valid),
+      .m_pre_rank            (m_pre_rank),
       .slot_valid            (slot_valid),
       .slot_cmd              (slot_cmd),
       .slot_src              (slot_src),
@@ -120,6 +138,14 @@ module scd_sched_order_checker #(
       .rb_fail_tag           (rb_fail_tag),
       .rb_wr_en              (rb_wr_en),
       .rb_wr_since           (rb_wr_since),
+      .rd_fail_valid         (rd_fail_valid),
+      .rd_fail_tag           (rd_fail_tag),
+      .wr_retire             (wr_freeing),
+      .viol_alloc            (viol_alloc),
+      .viol_done             (viol_done),
+      .viol_retire           (viol_retire),
+      .viol_fail_report      (viol_fail_report),
+      .viol_hold             (viol_hold),
       .viol_read_pick        (viol_read_pick),
       .viol_write_pick       (viol_write_pick),
       .viol_merge_pick       (viol_merge_pick),
@@ -130,6 +156,23 @@ module scd_sched_order_checker #(
       .viol_write_after_write(viol_write_after_write),
       .viol_age              (viol_age)
   );
+
+  // exactly-once allocation, completion and retirement
+  a_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol_alloc)
+  else $error("scd_sched_order_checker: insert into a live entry");
+  a_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol_done)
+  else $error("scd_sched_order_checker: line returned for an entry with no read outstanding");
+  a_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol_retire)
+  else $error("scd_sched_order_checker: write entry retired unwritten, early or while held");
+  a_fail_report :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol_fail_report)
+  else $error("scd_sched_order_checker: failed read %0h reported twice or not failed", rd_fail_tag);
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !viol_hold)
+  else $error("scd_sched_order_checker: candidate offered under a hold");
 
   // exactly-once picks
   a_read_pick :

@@ -30,7 +30,12 @@ module scd_sched_order_rules #(
     input  logic                              m_cas_valid,
     input  logic                              m_cas_write,
     input  logic [            `SCD_TAG_W-1:0] m_cas_tag,
+    input  logic                              m_cas_rank,
     input  logic                              cas_accept,
+    input  logic                              m_act_valid,
+    input  logic                              m_act_rank,
+    input  logic                              m_pre_valid,
+    input  logic                              m_pre_rank,
     input  logic [           `SCD_PHASES-1:0] slot_valid,
     input  logic [`SCD_PHASES*`SCD_CMD_W-1:0] slot_cmd,
     input  logic [`SCD_PHASES*`SCD_SRC_W-1:0] slot_src,
@@ -56,6 +61,14 @@ module scd_sched_order_rules #(
     input  logic [            `SCD_TAG_W-1:0] rb_fail_tag,
     input  logic                              rb_wr_en,
     input  logic [           `SCD_TIME_W-1:0] rb_wr_since,
+    input  logic                              rd_fail_valid,
+    input  logic [            `SCD_TAG_W-1:0] rd_fail_tag,
+    input  logic [            WR_ENTRIES-1:0] wr_retire,
+    output logic                              viol_alloc,
+    output logic                              viol_done,
+    output logic                              viol_retire,
+    output logic                              viol_fail_report,
+    output logic                              viol_hold,
     output logic                              viol_read_pick,
     output logic                              viol_write_pick,
     output logic                              viol_merge_pick,
@@ -92,12 +105,15 @@ module scd_sched_order_rules #(
   wire cas_read = m_cas_valid && !cas_wq;
   wire cas_merge = m_cas_valid && cas_wq && !m_cas_write;
   wire cas_wr = m_cas_valid && cas_wq && m_cas_write;
-  wire cas_take = m_cas_valid && cas_accept && !rb_valid;
+  wire cas_take = m_cas_valid && cas_accept;
   wire fwd_take = fwd_valid && fwd_ready;
 
   wire [3:0] retry_cfg = cfg_err[`SCD_ERR_RD_RETRY];
   wire [3:0] retry_max = (retry_cfg == 4'd0) ? 4'd1 : retry_cfg;
   wire [WAIT_W-1:0] age_limit = WAIT_W'(cfg_sched[`SCD_SCH_AGE_CAP]) + WAIT_W'(SLACK);
+  wire [TW-1:0] crc_window = TW'(cfg_err[`SCD_ERR_CRC_WIN]);
+  wire [TW-1:0] retain = TW'(cfg_sched[`SCD_SCH_RETAIN]);
+  wire ecc_on = cfg_feat[`SCD_FEAT_ECC];
 
   // ==========================================================================
   // Issue times seen on the slot bus this clock
@@ -139,6 +155,7 @@ module scd_sched_order_rules #(
   logic [NR-1:0]             rd_picked;
   logic [NR-1:0]             rd_forwarded;
   logic [NR-1:0]             rd_failed;
+  logic [NR-1:0]             rd_reported;
   logic [NR-1:0][       3:0] rd_charges;
   logic [NR-1:0][    TW-1:0] rd_stamp;
   logic [NR-1:0]             rd_stale;
@@ -154,11 +171,15 @@ module scd_sched_order_rules #(
   logic [NW-1:0]             wr_valid;
   logic [NW-1:0]             wr_scrub;
   logic [NW-1:0]             wr_whole;
-  logic [NW-1:0]             wr_unsure;
+  logic [NW-1:0]             wr_rmw;
   logic [NW-1:0]             wr_merge_out;
   logic [NW-1:0]             wr_merged;
   logic [NW-1:0]             wr_written;
+  logic [NW-1:0]             wr_issued;
+  logic [NW-1:0]             wr_clean;
   logic [NW-1:0]             wr_failed;
+  logic [NW-1:0]             wr_reported;
+  logic [NW-1:0]             wr_superseded;
   logic [NW-1:0][       3:0] wr_charges;
   logic [NW-1:0][    TW-1:0] wr_merge_stamp;
   logic [NW-1:0][    TW-1:0] wr_stamp;
@@ -172,21 +193,37 @@ module scd_sched_order_rules #(
   logic [NW-1:0][    NW-1:0] wr_prior;
 
   // ==========================================================================
+  // Inserts, with scrubs dropped against a queued write of their line
+  // ==========================================================================
+  logic scrub_drop;
+
+  always_comb begin
+    scrub_drop = 1'b0;
+    for (int w = 0; w < NW; w++)
+    if (ins_write && s_ins_scrub && wr_valid[w] && !wr_retire[w] && (wr_line[w] == ins_line))
+      scrub_drop = 1'b1;
+  end
+
+  wire ins_alloc = ins_write && !scrub_drop;
+  wire [IW-1:0] rd_slot = rd_free_idx;
+  wire [IW-1:0] wr_slot = wr_free_idx;
+
+  // ==========================================================================
   // Rollback selection, as in Unit Interfaces, section 12
   // ==========================================================================
-  logic [NR-1:0]             rd_back;
-  logic [NR-1:0]             rd_fail_now;
-  logic [NW-1:0]             merge_back;
-  logic [NW-1:0]             merge_fail_now;
-  logic [NW-1:0]             wr_back;
-  logic [TW-1:0]             stamp;
-  logic                      old;
+  logic [NR-1:0] rd_back;
+  logic [NR-1:0] rd_fail_now;
+  logic [NW-1:0] merge_back;
+  logic [NW-1:0] merge_fail_now;
+  logic [NW-1:0] wr_back;
+  logic [TW-1:0] stamp;
+  logic          old;
 
-  wire                       charge = rb_valid && rb_rd_en && rb_rd_count && rb_fail_valid;
+  wire           charge = rb_valid && rb_rd_en && rb_rd_count && rb_fail_valid;
 
-  // writes completed in this clock
-  logic [NW-1:0]             write_take;
-  logic [NW-1:0]             scrub_clean;
+  // writes and clean scrubs completed in this clock
+  logic [NW-1:0] write_take;
+  logic [NW-1:0] scrub_clean;
 
   always_comb begin
     for (int e = 0; e < NW; e++) begin
@@ -232,10 +269,30 @@ module scd_sched_order_rules #(
       end
       stamp = wr_on_slot[e] ? err_now : wr_stamp[e];
       old   = !wr_on_slot[e] && wr_stale[e];
-      if (rb_valid && rb_wr_en && wr_valid[e] && wr_written[e] && !old && at_or_after(
+      if (rb_valid && rb_wr_en && wr_valid[e] && wr_written[e] && !wr_clean[e] &&
+          !wr_retire[e] && !old && at_or_after(
               stamp, rb_wr_since
           ))
         wr_back[e] = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Retirement of a write: written and past its windows, or a clean scrub
+  // ==========================================================================
+  logic [NW-1:0] retire_ok;
+  logic [TW-1:0] held_for;
+
+  always_comb begin
+    retire_ok = '0;
+    held_for  = '0;
+    for (int e = 0; e < NW; e++) begin
+      held_for = err_now - (wr_on_slot[e] ? err_now : wr_stamp[e]);
+      retire_ok[e] = wr_valid[e] &&
+          (wr_clean[e] || scrub_clean[e] ||
+           (!err_freeze && !(fwd_valid && (fwd_wr_entry == IW'(e))) && wr_written[e] &&
+            (wr_issued[e] || wr_on_slot[e]) &&
+            ((!wr_on_slot[e] && wr_stale[e]) || ((held_for >= crc_window) && (held_for >= retain)))));
     end
   end
 
@@ -248,14 +305,19 @@ module scd_sched_order_rules #(
       rd_picked <= '0;
       rd_forwarded <= '0;
       rd_failed <= '0;
+      rd_reported <= '0;
       wr_valid <= '0;
       wr_scrub <= '0;
       wr_whole <= '0;
-      wr_unsure <= '0;
+      wr_rmw <= '0;
       wr_merge_out <= '0;
       wr_merged <= '0;
       wr_written <= '0;
+      wr_issued <= '0;
+      wr_clean <= '0;
       wr_failed <= '0;
+      wr_reported <= '0;
+      wr_superseded <= '0;
       for (int e = 0; e < NR; e++) begin
         rd_line[e] <= '0;
         rd_charges[e] <= '0;
@@ -309,25 +371,39 @@ module scd_sched_order_rules #(
             rd_charges[e] <= rd_charges[e] + 4'd1;
         end
         if (rd_fail_now[e]) rd_failed[e] <= 1'b1;
+        if (rd_fail_valid && !rd_fail_tag[`SCD_TAG_WRQ] && (rd_fail_tag[IW-1:0] == IW'(e)))
+          rd_reported[e] <= 1'b1;
         if (rd_done_valid && (rd_done_entry == IW'(e))) rd_live[e] <= 1'b0;
         for (int w = 0; w < NW; w++) begin
-          if ((ins_write && (wr_free_idx == IW'(w))) || write_take[w]) begin
+          if (wr_retire[w]) begin
             rd_older_writes[e][w] <= 1'b0;
-            if (ins_write && (wr_free_idx == IW'(w))) rd_sources[e][w] <= 1'b0;
+            // a retired write hides every older write of its line
+            for (int o = 0; o < NW; o++) begin
+              if (wr_prior[w][o]) begin
+                rd_older_writes[e][o] <= 1'b0;
+                rd_sources[e][o] <= 1'b0;
+              end
+            end
+          end
+          if (ins_alloc && (wr_slot == IW'(w))) begin
+            rd_older_writes[e][w] <= 1'b0;
+            rd_sources[e][w] <= 1'b0;
           end
         end
-        if (ins_read && (rd_free_idx == IW'(e))) begin
+        if (ins_read && (rd_slot == IW'(e))) begin
           rd_line[e] <= ins_line;
           rd_live[e] <= 1'b1;
           rd_picked[e] <= 1'b0;
           rd_forwarded[e] <= 1'b0;
           rd_failed[e] <= 1'b0;
+          rd_reported[e] <= 1'b0;
           rd_charges[e] <= '0;
           rd_wait[e] <= '0;
           for (int w = 0; w < NW; w++) begin
-            rd_older_writes[e][w] <= wr_valid[w] && !wr_scrub[w] && !wr_written[w] &&
-                                     !write_take[w] && (wr_line[w] == ins_line);
-            rd_sources[e][w] <= wr_valid[w] && (wr_line[w] == ins_line);
+            rd_older_writes[e][w] <= wr_valid[w] && !wr_retire[w] && !wr_superseded[w] &&
+                                     !wr_scrub[w] && (wr_line[w] == ins_line);
+            rd_sources[e][w] <= wr_valid[w] && !wr_retire[w] && !wr_superseded[w] &&
+                                (wr_line[w] == ins_line);
           end
         end
       end
@@ -346,71 +422,81 @@ module scd_sched_order_rules #(
           wr_stamp[e] <= err_now;
           wr_stale[e] <= 1'b0;
           wr_since_issue[e] <= '0;
+          wr_issued[e] <= 1'b1;
         end else if (!wr_stale[e]) begin
           wr_since_issue[e] <= wr_since_issue[e] + 1'b1;
           if (wr_since_issue[e] == TW'(HALF - 1)) wr_stale[e] <= 1'b1;
         end
-        if (wr_valid[e] && !wr_written[e] && !wr_scrub[e] && !wr_unsure[e] && !err_freeze &&
+        // A merge read waits under the read hold, a write does not.
+        if (wr_valid[e] && !wr_written[e] && !wr_clean[e] && !err_freeze &&
+            !(err_rd_hold && wr_rmw[e] && !wr_merged[e]) &&
             !rank_hold[wr_line[e][LINE_W-1]] && !mode_hold[wr_line[e][LINE_W-1]] &&
             (wr_wait[e] != '1))
           wr_wait[e] <= wr_wait[e] + 1'b1;
         if (cas_take && cas_wq && !m_cas_write && (cas_entry == IW'(e))) wr_merge_out[e] <= 1'b1;
-        if (cas_take && cas_wq && m_cas_write && (cas_entry == IW'(e))) wr_written[e] <= 1'b1;
+        if (write_take[e]) wr_written[e] <= 1'b1;
         if (rmw_done_valid && (rmw_done_entry == IW'(e))) begin
           wr_merged[e] <= 1'b1;
-          // a scrub that found nothing to correct completes with no write
-          if (!rmw_done_keep) wr_written[e] <= 1'b1;
+          if (!rmw_done_keep) wr_clean[e] <= 1'b1;
         end
         if (merge_back[e]) begin
           wr_merge_out[e] <= 1'b0;
+          wr_wait[e] <= '0;
           if (charge && rb_fail_tag[`SCD_TAG_WRQ] && (rb_fail_tag[IW-1:0] == IW'(e)))
             wr_charges[e] <= wr_charges[e] + 4'd1;
         end
         if (merge_fail_now[e]) wr_failed[e] <= 1'b1;
-        // The retirement of a write is not visible at the ports. A write that
-        // retires in the clock of the rollback stays written, so the entry is
-        // allowed one more write but no longer timed.
+        if (rd_fail_valid && rd_fail_tag[`SCD_TAG_WRQ] && (rd_fail_tag[IW-1:0] == IW'(e)))
+          wr_reported[e] <= 1'b1;
         if (wr_back[e]) begin
           wr_written[e] <= 1'b0;
-          wr_unsure[e]  <= 1'b1;
+          wr_issued[e] <= 1'b0;
+          wr_wait[e] <= '0;
         end
+        if (wr_retire[e]) wr_valid[e] <= 1'b0;
+        for (int w = 0; w < NW; w++) if (wr_retire[w] && wr_prior[w][e]) wr_superseded[e] <= 1'b1;
         for (int r = 0; r < NR; r++) begin
           if ((rd_done_valid && (rd_done_entry == IW'(r))) || (fwd_take && (fwd_rd_entry == IW'(r))))
             wr_older_reads[e][r] <= 1'b0;
         end
+        // A rolled-back write is written again ahead of every younger write
+        // of its line.
         for (int w = 0; w < NW; w++) begin
-          if ((ins_write && (wr_free_idx == IW'(w))) || write_take[w] || scrub_clean[w])
+          if (write_take[w] || scrub_clean[w] || wr_retire[w]) wr_older_writes[e][w] <= 1'b0;
+          if (wr_back[w] && wr_prior[e][w]) wr_older_writes[e][w] <= 1'b1;
+          if (ins_alloc && (wr_slot == IW'(w))) begin
             wr_older_writes[e][w] <= 1'b0;
-          if (ins_write && (wr_free_idx == IW'(w))) wr_prior[e][w] <= 1'b0;
+            wr_prior[e][w] <= 1'b0;
+          end
         end
-        if (ins_write && (wr_free_idx == IW'(e))) begin
+        if (ins_alloc && (wr_slot == IW'(e))) begin
           wr_line[e] <= ins_line;
           wr_valid[e] <= 1'b1;
-          wr_unsure[e] <= 1'b0;
           wr_merge_out[e] <= 1'b0;
           wr_merged[e] <= 1'b0;
           wr_written[e] <= 1'b0;
+          wr_issued[e] <= 1'b0;
+          wr_clean[e] <= 1'b0;
           wr_failed[e] <= 1'b0;
+          wr_reported[e] <= 1'b0;
+          wr_superseded[e] <= 1'b0;
           wr_charges[e] <= '0;
           wr_wait[e] <= '0;
-          // A scrub that meets a queued write of its line is dropped, and
-          // whether a written entry is still queued is not visible, so such
-          // a scrub is neither timed nor waited for.
           wr_scrub[e] <= s_ins_scrub;
           wr_whole[e] <= s_ins_full && !s_ins_scrub;
-          for (int w = 0; w < NW; w++)
-          if (s_ins_scrub && wr_valid[w] && (w != e) && (wr_line[w] == ins_line))
-            wr_unsure[e] <= 1'b1;
+          wr_rmw[e] <= ecc_on && !(s_ins_full && !s_ins_scrub);
           for (int r = 0; r < NR; r++)
           wr_older_reads[e][r] <= rd_live[r] && !rd_forwarded[r] &&
                                     !(rd_done_valid && (rd_done_entry == IW'(r))) &&
                                     !(fwd_take && (fwd_rd_entry == IW'(r))) &&
                                     (rd_line[r] == ins_line);
           for (int w = 0; w < NW; w++) begin
-            wr_older_writes[e][w] <= wr_valid[w] && (w != e) && !wr_written[w] &&
-                                     !(wr_scrub[w] && wr_unsure[w]) && !write_take[w] &&
-                                     !scrub_clean[w] && (wr_line[w] == ins_line);
-            wr_prior[e][w] <= wr_valid[w] && (w != e) && (wr_line[w] == ins_line);
+            wr_older_writes[e][w] <= wr_valid[w] && (w != e) && !wr_retire[w] &&
+                                     !(wr_written[w] && !wr_back[w]) && !wr_clean[w] &&
+                                     !write_take[w] && !scrub_clean[w] &&
+                                     (wr_line[w] == ins_line);
+            wr_prior[e][w] <= wr_valid[w] && (w != e) && !wr_retire[w] &&
+                              (wr_line[w] == ins_line);
           end
         end
       end
@@ -422,7 +508,10 @@ module scd_sched_order_rules #(
   // ==========================================================================
   logic [NR-1:0] rd_late;
   logic [NW-1:0] wr_late;
-  logic          younger_pending;
+  logic          younger_source;
+  logic          dram_too_early;
+  logic          retire_bad;
+  logic          done_bad;
 
   always_comb begin
     rd_late = '0;
@@ -430,31 +519,68 @@ module scd_sched_order_rules #(
     for (int e = 0; e < NR; e++)
     rd_late[e] = rd_live[e] && !rd_picked[e] && (rd_wait[e] > age_limit);
     for (int e = 0; e < NW; e++)
-    wr_late[e] = wr_valid[e] && !wr_written[e] && !wr_scrub[e] && !wr_unsure[e] &&
-                   (wr_wait[e] > age_limit);
+    wr_late[e] = wr_valid[e] && !wr_written[e] && !wr_clean[e] && (wr_wait[e] > age_limit);
+  end
+
+  // the youngest older write of the line, and no DRAM read while it is held
+  always_comb begin
+    younger_source = 1'b0;
+    dram_too_early = 1'b0;
+    for (int w = 0; w < NW; w++) begin
+      if (rd_sources[fwd_rd_entry][w] && wr_prior[w][fwd_wr_entry]) younger_source = 1'b1;
+      if (rd_older_writes[cas_entry][w] && wr_valid[w]) dram_too_early = 1'b1;
+    end
   end
 
   always_comb begin
-    younger_pending = 1'b0;
-    for (int w = 0; w < NW; w++)
-    if (rd_older_writes[fwd_rd_entry][w] && wr_prior[w][fwd_wr_entry]) younger_pending = 1'b1;
+    retire_bad = 1'b0;
+    for (int e = 0; e < NW; e++) if (wr_retire[e] && !retire_ok[e]) retire_bad = 1'b1;
   end
 
-  // exactly-once picks
+  always_comb begin
+    done_bad = 1'b0;
+    if (rd_done_valid && !(rd_live[rd_done_entry] && rd_picked[rd_done_entry])) done_bad = 1'b1;
+    if (rmw_done_valid && !(wr_valid[rmw_done_entry] && wr_merge_out[rmw_done_entry] &&
+                            !wr_merged[rmw_done_entry]))
+      done_bad = 1'b1;
+  end
+
+  // exactly-once allocation, picks, completion and retirement
+  assign viol_alloc = (ins_read && rd_live[rd_slot] &&
+                       !(rd_done_valid && (rd_done_entry == rd_slot))) ||
+                      (ins_alloc && wr_valid[wr_slot] && !wr_retire[wr_slot]);
   assign viol_read_pick = cas_read && (!rd_live[cas_entry] || rd_picked[cas_entry]);
-  assign viol_write_pick = cas_wr && (!wr_valid[cas_entry] || wr_written[cas_entry]);
+  assign viol_write_pick = cas_wr && (!wr_valid[cas_entry] || wr_written[cas_entry] ||
+                                      wr_clean[cas_entry] || (wr_rmw[cas_entry] &&
+                                      !wr_merged[cas_entry]));
   assign viol_merge_pick = cas_merge &&
-      (!wr_valid[cas_entry] || wr_merge_out[cas_entry] || wr_written[cas_entry]);
+      (!wr_valid[cas_entry] || !wr_rmw[cas_entry] || wr_merge_out[cas_entry] ||
+       wr_written[cas_entry]);
   assign viol_forward_pick = fwd_valid && (!rd_live[fwd_rd_entry] || rd_picked[fwd_rd_entry]);
+  assign viol_done = done_bad;
+  assign viol_retire = retire_bad;
+  assign viol_fail_report = rd_fail_valid &&
+      (rd_fail_tag[`SCD_TAG_WRQ] ?
+           !(wr_valid[rd_fail_tag[IW-1:0]] && wr_failed[rd_fail_tag[IW-1:0]] &&
+             !wr_reported[rd_fail_tag[IW-1:0]]) :
+           !(rd_live[rd_fail_tag[IW-1:0]] && rd_failed[rd_fail_tag[IW-1:0]] &&
+             !rd_reported[rd_fail_tag[IW-1:0]]));
+
+  // holds of the error unit and the rank
+  assign viol_hold = (err_freeze && (m_cas_valid || m_act_valid || m_pre_valid)) ||
+                     (err_rd_hold && m_cas_valid && !m_cas_write) ||
+                     (m_cas_valid && rank_hold[m_cas_rank]) ||
+                     (m_act_valid && rank_hold[m_act_rank]) ||
+                     (m_pre_valid && rank_hold[m_pre_rank]);
 
   // same-line order
-  assign viol_read_after_write = cas_read && (rd_older_writes[cas_entry] != '0);
+  assign viol_read_after_write = cas_read && dram_too_early;
   assign viol_forward_source = fwd_valid &&
-      (!wr_valid[fwd_wr_entry] ||
-       !(wr_whole[fwd_wr_entry] || (cfg_feat[`SCD_FEAT_ECC] && wr_merged[fwd_wr_entry])) ||
+      (!wr_valid[fwd_wr_entry] || wr_superseded[fwd_wr_entry] ||
+       !(wr_whole[fwd_wr_entry] || (ecc_on && wr_merged[fwd_wr_entry] && !wr_clean[fwd_wr_entry])) ||
        (wr_line[fwd_wr_entry] != rd_line[fwd_rd_entry]) ||
        !rd_sources[fwd_rd_entry][fwd_wr_entry] ||
-       younger_pending);
+       younger_source);
   assign viol_write_after_read = cas_wr && (wr_older_reads[cas_entry] != '0);
   assign viol_write_after_write = cas_wr && (wr_older_writes[cas_entry] != '0);
 
