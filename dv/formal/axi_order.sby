@@ -1,6 +1,7 @@
 [tasks]
 port
 port_cover
+full_port
 
 [options]
 port: mode bmc
@@ -8,10 +9,13 @@ port: depth 8
 port_cover: mode cover
 port_cover: vcd off
 port_cover: depth 8
+full_port: mode bmc
+full_port: depth 12
 
 [engines]
 port: abc bmc3
 port_cover: smtbmc yices
+full_port: abc bmc3
 
 [script]
 read_slang -D FORMAL -I common --top scd_axi_formal common/scd_fifo.v common/scd_ram_1r1w.v axi/scd_axi_port*.v scd_axi_order_rules.sv scd_axi_formal.sv
