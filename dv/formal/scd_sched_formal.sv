@@ -15,7 +15,6 @@ module scd_sched_formal #(
     parameter SLACK           = 64,
     parameter CHECK_AGE       = 0,
     parameter RECOVERY        = 1,
-    parameter ROLLBACK        = 1,
     parameter RANK_HOLD       = 1,
     parameter CRC_WIN         = 2,
     parameter RETAIN          = 3
@@ -104,7 +103,7 @@ module scd_sched_formal #(
   // ==========================================================================
   wire err_freeze = (RECOVERY != 0) && freeze_in;
   wire err_rd_hold = (RECOVERY != 0) && rd_hold_in;
-  wire rb_valid = (RECOVERY != 0) && (ROLLBACK != 0) && rb_in;
+  wire rb_valid = (RECOVERY != 0) && rb_in;
   wire [RANKS-1:0] rank_hold = RANKS'((RANK_HOLD != 0) && rank_hold_in);
 
   logic freeze_reg;

@@ -5,7 +5,6 @@ age
 cover
 full_order
 full_order_ecc
-full_age
 
 [options]
 order: mode bmc
@@ -21,8 +20,6 @@ full_order: mode bmc
 full_order: depth 16
 full_order_ecc: mode bmc
 full_order_ecc: depth 16
-full_age: mode bmc
-full_age: depth 38
 
 [engines]
 order: abc bmc3
@@ -31,16 +28,14 @@ age: abc bmc3
 cover: smtbmc yices
 full_order: abc bmc3
 full_order_ecc: abc bmc3
-full_age: abc bmc3
 
 [script]
 order: read_slang -D FORMAL -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
 order_ecc: read_slang -D FORMAL -G ECC=1 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
-age: read_slang -D FORMAL -G CHECK_AGE=1 -G ROLLBACK=0 -G AGE_CAP=2 -G FAIR=2 -G RETURN=2 -G SLACK=32 -G CRC_WIN=1 -G RETAIN=0 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
+age: read_slang -D FORMAL -G CHECK_AGE=1 -G AGE_CAP=2 -G FAIR=2 -G RETURN=2 -G SLACK=32 -G CRC_WIN=1 -G RETAIN=0 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
 cover: read_slang -D FORMAL -G ECC=1 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
 full_order: read_slang -D FORMAL -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
 full_order_ecc: read_slang -D FORMAL -G ECC=1 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
-full_age: read_slang -D FORMAL -G CHECK_AGE=1 -G AGE_CAP=2 -G FAIR=2 -G RETURN=2 -G SLACK=32 -G CRC_WIN=1 -G RETAIN=0 -I common --top scd_sched_formal sched/*.v scd_sched_order_rules.sv scd_sched_formal.sv
 prep -top scd_sched_formal
 flatten
 memory_map
