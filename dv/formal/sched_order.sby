@@ -8,7 +8,7 @@ full_order_ecc
 
 [options]
 order: mode bmc
-order: depth 12
+order: depth 14
 order_ecc: mode bmc
 order_ecc: depth 12
 age: mode bmc
