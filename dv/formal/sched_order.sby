@@ -10,7 +10,7 @@ full_order_ecc
 order: mode bmc
 order: depth 14
 order_ecc: mode bmc
-order_ecc: depth 12
+order_ecc: depth 14
 age: mode bmc
 age: depth 38
 cover: mode cover
