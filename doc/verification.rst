@@ -279,13 +279,15 @@ bank_timing  ``scd_bank``      one rank, four bank   10 clocks    no command on 
                                groups of two banks   (40 CK)      breaks a rule of the
                                                                   interface specification,
                                                                   section 7.1
-sched_order  ``scd_sched``     one rank, two banks   14 clocks,   every entry is picked
-                               per group, four read  38 for the   exactly once, in order per
-                               and four write        age bound    line, and within its age
-                               entries                            bound (section 6.2)
+sched_order  ``scd_sched``     one rank, two banks   12 clocks,   every entry is issued
+                               per group, four read  38 for the   exactly once between
+                               and four write        age bound    rollbacks and retires once,
+                               entries, rollback,                 in order per line, and
+                               freeze, read hold                  within its age bound
+                               and rank hold                      (section 6.2)
 axi_order    ``scd_axi_port``  whole port, reads     8 clocks     R and B in request order
-                               and writes proved                  per ID, complete and with
-                               apart                              the right response
+                               and writes of two                  per ID, complete and with
+                               IDs together                       the right response
                                                                   (section 6.2)
 ===========  ================  ====================  ===========  ===========================
 
@@ -319,16 +321,20 @@ depth 8. This check was run once by hand and is not part of
 -------------------------------
 
 The scheduler and the AXI port are proved against rules written from the
-unit interfaces and the interface specification, sections 6.2 to 6.5, and
-not from the RTL. The rules see only the ports of the unit, so the same
-module is used by the proof harness and by a checker bound in simulation.
-The modules are listed in the following table.
+unit interfaces and the interface specification, sections 6.2 to 6.8, and
+not from the RTL. The rules see the ports of the unit and, for the
+scheduler, the retirement of each write entry, which no port shows. It is
+taken from the write queue's ``wr_freeing`` inside ``scd_sched``, by a
+hierarchical reference in the proof harness and by name through the bind in
+simulation. The same modules are used by the proof harnesses and by the
+bound checkers, as the following table shows.
 
 ===========================  ================  ====================================
 Module                       Bound to          Content
 ===========================  ================  ====================================
 ``scd_sched_order_rules``    ``scd_sched``     line shadow of every read and write
-                                               entry, pick, order and age rules
+                                               entry, rollback selection, pick,
+                                               retirement, order and age rules
 ``scd_sched_order_checker``  ``scd_sched``     one concurrent assertion per rule
 ``scd_axi_order_rules``      ``scd_axi_port``  AR and AW lists in request order,
                                                W beat and line counts, R and B
@@ -338,61 +344,106 @@ Module                       Bound to          Content
 
 The checkers are bound in ``tb_sched``, ``tb_axi_port`` and the top-level
 testbench (``scd_tb_bind.sv``), so every one of these simulations asserts
-the rules that the proofs check.
+the rules that the proofs check. A rename of ``wr_freeing`` breaks the
+build of these testbenches and of the proof, never the check alone.
 
 6.2.1 Scheduler Rules
 ~~~~~~~~~~~~~~~~~~~~~
 
 The rules keep, for each entry, the line it was inserted with and the
-events seen at the ports since then: the accepted column command, the
-forward, ``rd_done_valid``, ``rmw_done_valid`` and the rollbacks of the unit
-interfaces, section 12. A write entry is followed from its insert to the
-next insert into the same entry, because its retirement is not visible at
-the ports. The rules are listed in the following table.
+events seen since then: the accepted column command, the forward,
+``rd_done_valid``, ``rmw_done_valid``, ``rd_fail_valid``, the rollbacks of
+the unit interfaces, section 12, and the retirement of a write entry. A
+read entry is followed from its insert to ``rd_done_valid`` and a write
+entry from its insert to its retirement. A scrub inserted while a write of
+its line is queued, that is live and not retiring in that clock, is
+dropped and takes no entry. The rollback selection follows the table of
+the unit interfaces, section 12, with the issue time taken from the slot
+bus. A rolled-back entry must be picked again, and an entry that retires
+or delivers in the clock of the rollback is not rolled back. The rules
+are listed in the following table.
 
-=====================  ====================================================
-Rule                   Broken when
-=====================  ====================================================
-read pick              A column read is offered for a read entry that is
-                       not live, already accepted or forwarded.
-write pick             A column write is offered for a write entry that
-                       has been written and not rolled back since.
-merge pick             A merge read is offered twice for one entry, or
-                       after its write.
-forward pick           A forward is offered for a read that is not live
-                       or already served.
-read after write       A read entry is offered to the DRAM while an older
-                       write of its line (not a scrub) is unwritten.
-forward source         A forward names a write that is not older or not
-                       of the same line, that is partial and not merged,
-                       or while a younger write of the line that is still
-                       older than the read is unwritten.
-write after read       A write is offered while an older read of its line
-                       has neither delivered nor been forwarded.
-write after write      A write is offered while an older write or scrub of
-                       its line is unwritten.
-age                    An entry has waited more than SCH0.AGE_CAP plus a
-                       slack for its column command. Clocks with its rank
-                       held by refresh or initialization, held in a
-                       training mode by training or drift, with the freeze
-                       and, for reads, with the read hold are not counted.
-=====================  ====================================================
+=================  ========================================================
+Rule               Broken when
+=================  ========================================================
+allocation         An insert names a read entry that is live, or a write
+                   entry that has not retired.
+read pick          A column read is offered for a read entry that is not
+                   live, or that has been accepted or forwarded and not
+                   rolled back since.
+write pick         A column write is offered for a write entry that is not
+                   live, that has been written and not rolled back since,
+                   that is a scrub which completed clean, or whose merge
+                   has not completed.
+merge pick         A merge read is offered for a full write, after the
+                   merge or the write, or a second time with no rollback
+                   in between.
+forward pick       A forward is offered for a read that is not live or
+                   already served.
+completion         ``rd_done_valid`` or ``rmw_done_valid`` names an entry
+                   with no read or merge read outstanding.
+retirement         A write entry retires unwritten, before CRC_WIN and
+                   SCH1.RETAIN clocks have passed since its issue time,
+                   under the freeze or while a forward names it. A scrub
+                   that completed clean may retire at once.
+failure report     ``rd_fail_valid`` names an entry that has not failed, or
+                   names it a second time.
+holds              A candidate is offered under the freeze, a column read
+                   under the read hold, or any candidate to a held rank.
+read after write   A read is offered to the DRAM while the youngest older
+                   write of its line (not a scrub) is queued.
+forward source     A forward names a write that is not queued, not older
+                   than the read, not of its line, partial and not merged,
+                   or not the youngest older write of the line.
+write after read   A write is offered while an older read of its line has
+                   neither delivered nor been forwarded.
+write after write  A write is offered while an older write or scrub of its
+                   line is unwritten, also when the older write has been
+                   rolled back after the younger one was written.
+age                An entry has waited more than SCH0.AGE_CAP plus a slack
+                   for its column command (section 6.2.2).
+=================  ========================================================
 
-While training or drift holds a rank in a training mode (``train_hold``
-or ``drift_busy`` of that rank, taken by the top-level bind from the
-signals that ``scd_top`` passes to the refresh unit), the bank unit refuses
-every scheduler command to it. A drift measurement can hold its rank for
-several thousand clocks, more than the slack, so those clocks are not
-counted. The unit testbench and the proof have no training or drift unit
-and tie this hold to 0.
+An entry is issued exactly once between two rollbacks, and it retires
+exactly once. The bounded proof shows the first half of that and the
+absence of a second retirement. That every entry is issued again after a
+rollback and retires at all is a liveness property, which the age rule
+bounds.
 
-A scrub that meets a queued write of its line is dropped, and whether a
-written entry is still queued is not visible, so a scrub inserted next to
-any write of its line is neither timed nor waited for. A write that may
-have retired in the clock of a rollback is likewise no longer timed. In
-simulation the slack is 4,096 clocks.
+6.2.2 Age Bound
+~~~~~~~~~~~~~~~
 
-6.2.2 AXI Port Rules
+The wait of an entry counts the clocks in which it waits for its column
+command, from its insert or from the rollback that returned it to pending.
+A read-modify-write or scrub waits for its merge read and then for its
+write. Clocks in which the specification stops the scheduler from serving
+the entry are not counted. The following table lists them with the reason.
+
+========================================  ==================================
+Clock not counted                         Reason
+========================================  ==================================
+rank held by refresh, power-down,         No candidate may go to that rank
+self-refresh or initialization            (Unit Interfaces, section 4).
+(``rank_hold``)
+rank held in a training mode by training  The bank unit refuses every
+or drift (``train_hold``,                 scheduler command to the rank. A
+``drift_busy``)                           drift measurement can hold a rank
+                                          for several thousand clocks.
+freeze (``err_freeze``)                   No candidate is offered.
+read hold (``err_rd_hold``), for reads    No column read is offered. Writes
+and merge reads only                      go on.
+========================================  ==================================
+
+The specification promises no bound across those clocks, so none is
+checked there. After a rollback the bound is checked from the clock after
+the rollback. The entry keeps its age in the scheduler (interface
+specification, section 6.7), so it is late at once if it was late before,
+but the specification does not say that the first wait and the wait after
+the rollback add up to one bound. The unit testbench and the proof have no
+training or drift unit and tie the training-mode hold to 0. In simulation
+the slack is 4,096 clocks.
+
+6.2.3 AXI Port Rules
 ~~~~~~~~~~~~~~~~~~~~
 
 The rules keep the accepted AR and AW bursts in request order. An R beat
@@ -418,7 +469,7 @@ B response      BRESP is SLVERR for a legal burst or OKAY for a burst in
 tracking        More than 63 bursts of one kind are open.
 ==============  ==========================================================
 
-6.2.3 Proof Environment
+6.2.4 Proof Environment
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The scheduler is proved at the smallest size the module accepts. Inserts
@@ -430,66 +481,149 @@ bank in the matching state whose hint is set is accepted, and each hint of
 each bank is set at least once in every FAIR clocks. Accepted candidates
 appear on the slot bus in the next clock. Forwards are taken in every clock
 with no WR on the slot bus, and lines are returned in issue order 2 to
-RETURN clocks after issue. The configuration is fixed at WR_HI 2, WR_LO 1,
-PAGE_TO 4, FWD_WAIT 2, RETAIN 0, a parity and CRC window of 1 and one read
-retry. There is no rollback, freeze, read hold or rank hold in the proof,
-and scrubs and read-modify-writes occur only in the ECC task.
+RETURN clocks after issue. ``err_now`` starts at any value, so issue times
+wrap.
 
-The age proof uses the bound AGE_CAP + E(FAIR + RETURN) clocks from insert
-for E entries, which allows one ready hint and one line return for every
-entry that may be served first. E counts the entries of both queues, so the
+The error unit is modelled from the interface specification, sections 8.4
+and 8.5. The freeze, the read hold and the rank hold are free. A rollback
+is a free one-clock event with free qualifiers. It comes only under a
+freeze, or under a read hold with ``rb_wr_en`` clear, raised at least one
+clock before, and never in a clock with a read on the slot bus. Because
+the error unit rolls back only once no read is outstanding, every DRAM line
+still queued in the data path model must be selected by the rollback, and
+those lines are discarded in its clock. A read named on ``rd_fail_valid``
+is completed in issue order with the other lines, a scrub with
+``rmw_done_keep`` clear. The configuration is WR_HI 2, WR_LO 1, PAGE_TO 4,
+FWD_WAIT 2, a parity window of 1 and one read retry, with a CRC window of 2
+and RETAIN 3 in the order tasks and 1 and 0 in the age task. Scrubs and
+read-modify-writes occur only with ECC on.
+
+The order tasks are bounded at 14 clocks, and 16 in the full set. The
+longest programmed time in these tasks is the retention of a written entry,
+which retires no earlier than 3 clocks (RETAIN) after its write is on the
+slot bus. The cover task shows the first forward in clock 7, the first
+write in clock 9, a written entry rolled back in clock 11, and both the
+first retirement and a read issued again after a rollback in clock 12. A
+depth of 14 therefore reaches the first retirement and the first re-issue
+with one more clock after them, in which a forward from a retired write or
+a second issue would first show.
+
+The age bound is AGE_CAP + E(FAIR + RETURN) clocks from insert for E
+entries, which allows one ready hint and one line return for every entry
+that may be served first. E counts the entries of both queues, so the
 bound also covers the column commands of the other bus direction that may
 pass a late entry (interface specification, section 6.4). With AGE_CAP 2,
 FAIR 2, RETURN 2 and eight entries the bound is 34 clocks. The proof is
 bounded at 38 clocks and the first insert is in clock 2, so it covers the
 entry inserted in that clock against every request inserted after it,
-which is the case that aging must win. The same harness with no slack
-beyond AGE_CAP fails at clock 8, so the environment does let entries wait
-past the cap.
+which is the case that aging must win. The age task has the holds and the
+rollbacks of the order tasks.
 
-The AXI port has no size parameter, so it is proved whole, once for reads
-and once for writes with the other direction tied off. The master uses two
-IDs, addresses below 256 bytes, bursts of up to four beats of any size and
-type, holds every request until it is taken, and drives RREADY and BREADY
-freely. The data path returns each requested read line once, in any
-order, tagged with its line address in both halves, and also sends lines
-of other ports. The read proof checks that every beat carries the line and
-half of its address.
+The AXI port has no size parameter, so it is proved whole, with reads and
+writes of both IDs live in one harness. The master uses two IDs, addresses
+below 256 bytes, bursts of up to four beats of any size and type, holds
+every request until it is taken, and drives RREADY and BREADY freely. The
+data path returns each requested read line once, in any order, tagged with
+its line address in both halves, and also sends lines of other ports.
+Every R beat must carry the line and half of its address. A cover shows a
+read and a write burst of one ID open together while R and B are both
+offered.
 
-6.2.4 Results
+6.2.5 Results
 ~~~~~~~~~~~~~
 
-The proofs run with ``abc bmc3`` and the cover tasks with yices, all from
-``make formal``. The cover tasks show that the stated depth reaches the
-cases that matter: a forward of a read from an older write of its line
-(clock 7), a write column command (clock 9), two read bursts of one ID
-answered in full (clock 7) and two write bursts of one ID answered
-(clock 7). Times are wall clock on the shared build machine, including
-elaboration. The results are listed in the following table.
+The proofs run with ``abc bmc3`` and the cover tasks with yices. ``make
+formal`` runs every task below except those named ``full_``, which run with
+``make formal-full``. Induction (``abc pdr`` or k-induction) was not tried.
+The cover tasks show that the stated depth reaches the cases that matter,
+with the clock of the first trace given in section 6.2.4 for the scheduler
+and below for the AXI port. Times are wall clock on the shared build
+machine, including elaboration, with the CPU time in brackets. The machine
+ran a load of 20 to 37 on its 8 cores during these runs, so the wall times
+are two to four times the CPU times. The results are listed in the
+following table.
 
-=========================  ================  =====  ======  ======  =====
-Property                   Unit              Depth  Engine  Result  Time
-=========================  ================  =====  ======  ======  =====
-pick and order, ECC off    ``scd_sched``     14     bmc3    pass    61 s
-pick and order, ECC on     ``scd_sched``     14     bmc3    pass    52 s
-age bound of 34 clocks     ``scd_sched``     38     bmc3    pass    93 s
-scheduler covers           ``scd_sched``     14     yices   pass    24 s
-R order, RLAST, RRESP,     ``scd_axi_port``  8      bmc3    pass    125 s
-beat data
-B order, count and BRESP   ``scd_axi_port``  8      bmc3    pass    55 s
-read covers                ``scd_axi_port``  8      yices   pass    251 s
-write covers               ``scd_axi_port``  8      yices   pass    145 s
-=========================  ================  =====  ======  ======  =====
+===============  =============================  =====  ========  ===============  ==========
+Task             Property                       Depth  Result    Time             Test bugs
+===============  =============================  =====  ========  ===============  ==========
+order            allocation, pick, completion,  14     pass      412 s (124 s)    F21, F22,
+                 retirement, holds and order,                                     F23, F25
+                 ECC off
+order_ecc        the same, ECC on               14     pass      1,353 s (303 s)
+age              age bound of 34 clocks         38     pass      523 s (302 s)    none yet
+cover            scheduler covers               14     pass      275 s (65 s)
+full_order       as order                       16     not run
+full_order_ecc   as order_ecc                   16     not run
+port             R and B order, RLAST, RRESP,   8      pass      316 s (106 s)    F29
+                 BRESP and beat data
+port_cover       AXI port covers                8      pass      467 s (134 s)
+full_port        as port                        12     not run
+===============  =============================  =====  ========  ===============  ==========
+
+The AXI port covers reach a read and a write burst of one ID open together
+with R and B both offered in clock 5, and two read bursts and two write
+bursts of one ID answered in clock 7. Together the tasks of ``make formal``
+took 1,034 CPU-seconds, so two jobs on an otherwise idle machine need about
+nine minutes, above the five minutes aimed at. The age task alone
+takes 302 CPU-seconds. The full tasks have not been run, because the
+shared machine was overloaded, so ``make formal-full`` has no result yet.
+
+Each proof was also run on copies of the RTL with one deliberate test bug
+each, the rows F20 to F29 of ``dv/formal/bugs.tsv``, with
+``make formal-bugs``. These are deliberate test bugs and never part of the
+product. Each must fail its task, and the table below gives the step of
+the first failing trace and the wall time of the run. Rows F21 to F25 and
+F27 ran while the order task was bounded at 12 clocks, and a failing step
+is the same at 14. F24 and F27 passed at 12 clocks, because the first
+retirement is in clock 12, and their runs at 14 clocks have not finished.
+F20, F26 and F28 have not been run, so they are not yet shown to be
+caught. For F29 ``abc bmc3`` found the failure in 2 s of solving, and the
+trace was still being written at the time of this table.
+
+=====  ====================================================  =========  ============
+Id     Fault                                                 Task       Result
+=====  ====================================================  =========  ============
+F20    a rolled-back read stays issued and is never issued   age        not run
+       again
+F21    a forwarded read is rolled back and issued a second   order      fails at
+       time                                                             step 10,
+                                                                        164 s
+F22    a write ignores the older write of its line           order      fails at
+                                                                        step 9,
+                                                                        256 s
+F23    a read goes to the DRAM while an older write of its   order      fails at
+       line is queued                                                   step 8,
+                                                                        1,284 s
+F24    a write retires while a forward from it is pending    order      passed at
+                                                                        depth 12,
+                                                                        not run at
+                                                                        14
+F25    the forward source is the oldest queued write of the  order      fails at
+       line, not the youngest                                           step 8,
+                                                                        63 s
+F26    the age cap comparison of a read is off by one, so    age        not run
+       a read never becomes late
+F27    a written entry retires under the freeze              order      passed at
+                                                                        depth 12,
+                                                                        not run at
+                                                                        14
+F28    a write rollback leaves the entry written             order      not run
+F29    a read burst of an ID starts before the older burst   port       fails at
+       of that ID                                                       step 6
+=====  ====================================================  =========  ============
 
 Each proof is bounded, so a rule broken only after the stated depth, or
 only at a larger size, is not found by it. The simulations cover the full
 size with rollbacks, scrubs and holds, because the checkers are asserted in
 ``tb_sched``, ``tb_axi_port`` and every top-level test (for example
-rd_fault_rmw and scrub_rmw_race).
+rd_fault_rmw and scrub_rmw_race). The scheduler rules of this version have
+passed ``tb_sched`` and have not yet run in the top-level tests, as
+``dv/known_issues.txt`` lists.
 
 The replay property of the statement of work (a replayed write lands
 exactly once with no stale read) has no proof yet, as
-``dv/known_issues.txt`` lists.
+``dv/known_issues.txt`` lists. Its scheduler part, a rolled-back write that
+is written again once and in line order, is covered by ``sched_order``.
 
 7 Mutants
 =========
