@@ -315,7 +315,7 @@ module scd_axi_formal #(
   // two bursts of one ID answered, and a read and a write of one ID open
   logic [1:0] lasts_reg;
   logic [1:0] bs_reg;
-  logic       both_reg;
+  logic both_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -19,35 +19,35 @@ module scd_sched_formal #(
     parameter CRC_WIN         = 2,
     parameter RETAIN          = 3
 ) (
-    input logic                  clk,
-    input logic                  s_ins_valid,
-    input logic                  s_ins_write,
-    input logic [ `SCD_BG_W-1:0] s_ins_bg,
-    input logic [ `SCD_BA_W-1:0] s_ins_ba,
-    input logic [`SCD_ROW_W-1:0] s_ins_row,
-    input logic [`SCD_COL_W-1:0] s_ins_col,
-    input logic                  s_ins_urgent,
-    input logic                  s_ins_full,
-    input logic                  s_ins_scrub,
-    input logic                  s_ins_keep,
-    input logic                  cas_accept,
-    input logic                  act_accept,
-    input logic                  pre_accept,
-    input logic [           7:0] hint_rd,
-    input logic [           7:0] hint_wr,
-    input logic [           7:0] hint_act,
-    input logic [           7:0] hint_pre,
-    input logic                  done_early,
-    input logic                  freeze_in,
-    input logic                  rd_hold_in,
-    input logic                  rank_hold_in,
-    input logic                  rb_in,
-    input logic                  rb_rd_all,
+    input logic                   clk,
+    input logic                   s_ins_valid,
+    input logic                   s_ins_write,
+    input logic [  `SCD_BG_W-1:0] s_ins_bg,
+    input logic [  `SCD_BA_W-1:0] s_ins_ba,
+    input logic [ `SCD_ROW_W-1:0] s_ins_row,
+    input logic [ `SCD_COL_W-1:0] s_ins_col,
+    input logic                   s_ins_urgent,
+    input logic                   s_ins_full,
+    input logic                   s_ins_scrub,
+    input logic                   s_ins_keep,
+    input logic                   cas_accept,
+    input logic                   act_accept,
+    input logic                   pre_accept,
+    input logic [            7:0] hint_rd,
+    input logic [            7:0] hint_wr,
+    input logic [            7:0] hint_act,
+    input logic [            7:0] hint_pre,
+    input logic                   done_early,
+    input logic                   freeze_in,
+    input logic                   rd_hold_in,
+    input logic                   rank_hold_in,
+    input logic                   rb_in,
+    input logic                   rb_rd_all,
     input logic [`SCD_TIME_W-1:0] rb_rd_since,
-    input logic                  rb_rd_count,
-    input logic                  rb_fail_valid,
+    input logic                   rb_rd_count,
+    input logic                   rb_fail_valid,
     input logic [ `SCD_TAG_W-1:0] rb_fail_tag,
-    input logic                  rb_wr_en,
+    input logic                   rb_wr_en,
     input logic [`SCD_TIME_W-1:0] rb_wr_since,
     input logic [`SCD_TIME_W-1:0] err_start
 );
@@ -494,11 +494,11 @@ module scd_sched_formal #(
       next_count = '0;
       for (int i = 0; i < QN; i++) begin
         if ((QW'(i) < ret_count) && !ret_dram[i]) begin
-          next_tag[next_count]  = ret_tag[i];
+          next_tag[next_count] = ret_tag[i];
           next_keep[next_count] = ret_keep[i];
           next_dram[next_count] = 1'b0;
           next_time[next_count] = ret_time[i];
-          next_age[next_count]  = next_age[i];
+          next_age[next_count] = next_age[i];
           next_count = next_count + 1'b1;
         end
       end
@@ -569,15 +569,15 @@ module scd_sched_formal #(
   logic                  viol_retire;
   logic                  viol_fail_report;
   logic                  viol_hold;
-  logic viol_read_pick;
-  logic viol_write_pick;
-  logic viol_merge_pick;
-  logic viol_forward_pick;
-  logic viol_read_after_write;
-  logic viol_forward_source;
-  logic viol_write_after_read;
-  logic viol_write_after_write;
-  logic viol_age;
+  logic                  viol_read_pick;
+  logic                  viol_write_pick;
+  logic                  viol_merge_pick;
+  logic                  viol_forward_pick;
+  logic                  viol_read_after_write;
+  logic                  viol_forward_source;
+  logic                  viol_write_after_read;
+  logic                  viol_write_after_write;
+  logic                  viol_age;
 
   scd_sched_order_rules #(
       .RD_ENTRIES(RD_ENTRIES),
@@ -683,7 +683,8 @@ module scd_sched_formal #(
     if (rst_n) c_write : cover (cas_take && m_cas_write);
     if (rst_n) c_retire : cover (wr_retire != '0);
     if (rst_n) c_write_back : cover (u_rules.wr_back != '0);
-    if (rst_n) c_reissue :
+    if (rst_n)
+      c_reissue :
       cover (cas_take && !m_cas_tag[`SCD_TAG_WRQ] && rolled_reg[m_cas_tag[$clog2(RD_ENTRIES)-1:0]]);
   end
 

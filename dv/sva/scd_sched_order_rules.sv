@@ -195,7 +195,7 @@ module scd_sched_order_rules #(
   // ==========================================================================
   // Inserts, with scrubs dropped against a queued write of their line
   // ==========================================================================
-  logic scrub_drop;
+  logic                      scrub_drop;
 
   always_comb begin
     scrub_drop = 1'b0;
@@ -204,9 +204,9 @@ module scd_sched_order_rules #(
       scrub_drop = 1'b1;
   end
 
-  wire ins_alloc = ins_write && !scrub_drop;
-  wire [IW-1:0] rd_slot = rd_free_idx;
-  wire [IW-1:0] wr_slot = wr_free_idx;
+  wire           ins_alloc = ins_write && !scrub_drop;
+  wire  [IW-1:0] rd_slot = rd_free_idx;
+  wire  [IW-1:0] wr_slot = wr_free_idx;
 
   // ==========================================================================
   // Rollback selection, as in Unit Interfaces, section 12
@@ -495,8 +495,7 @@ module scd_sched_order_rules #(
                                      !(wr_written[w] && !wr_back[w]) && !wr_clean[w] &&
                                      !write_take[w] && !scrub_clean[w] &&
                                      (wr_line[w] == ins_line);
-            wr_prior[e][w] <= wr_valid[w] && (w != e) && !wr_retire[w] &&
-                              (wr_line[w] == ins_line);
+            wr_prior[e][w] <= wr_valid[w] && (w != e) && !wr_retire[w] && (wr_line[w] == ins_line);
           end
         end
       end
