@@ -572,13 +572,14 @@ Each proof was also run on copies of the RTL with one deliberate test bug
 each, the rows F20 to F29 of ``dv/formal/bugs.tsv``, with
 ``make formal-bugs``. These are deliberate test bugs and never part of the
 product. Each must fail its task, and the table below gives the step of
-the first failing trace and the wall time of the run. Rows F21 to F25 and
-F27 ran while the order task was bounded at 12 clocks, and a failing step
-is the same at 14. F24 and F27 passed at 12 clocks, because the first
-retirement is in clock 12, and their runs at 14 clocks have not finished.
-F20, F26 and F28 have not been run, so they are not yet shown to be
-caught. For F29 ``abc bmc3`` found the failure in 2 s of solving, and the
-trace was still being written at the time of this table.
+the first failing trace and the wall time of the run. Rows F21 to F25
+ran while the order task was bounded at 12 clocks, and a failing step is
+the same at 14. F24 passed at 12 clocks, because the first retirement is in
+clock 12, and has not been run at 14. F27 passed at 12 and at 14 clocks, so
+the order task does not reach a retirement under the freeze. F20, F26 and
+F28 have not been run, so they are not yet shown to be caught. For F29
+``abc bmc3`` found the failure in 2 s of solving, and writing the trace
+took the rest of the time.
 
 =====  ====================================================  =========  ============
 Id     Fault                                                 Task       Result
@@ -603,13 +604,14 @@ F25    the forward source is the oldest queued write of the  order      fails at
                                                                         63 s
 F26    the age cap comparison of a read is off by one, so    age        not run
        a read never becomes late
-F27    a written entry retires under the freeze              order      passed at
-                                                                        depth 12,
-                                                                        not run at
-                                                                        14
+F27    a written entry retires under the freeze              order      passes at
+                                                                        depth 12
+                                                                        and 14,
+                                                                        not caught
 F28    a write rollback leaves the entry written             order      not run
 F29    a read burst of an ID starts before the older burst   port       fails at
-       of that ID                                                       step 6
+       of that ID                                                       step 6,
+                                                                        1,434 s
 =====  ====================================================  =========  ============
 
 Each proof is bounded, so a rule broken only after the stated depth, or
