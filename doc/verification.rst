@@ -576,8 +576,11 @@ the first failing trace and the wall time of the run. Rows F21 to F25
 ran while the order task was bounded at 12 clocks, and a failing step is
 the same at 14. F24 passed at 12 clocks, because the first retirement is in
 clock 12, and has not been run at 14. F27 passed at 12 and at 14 clocks, so
-the order task does not reach a retirement under the freeze. F20, F26 and
-F28 have not been run, so they are not yet shown to be caught. For F29
+the order task does not reach a retirement under the freeze. F26 passed
+the age task, so within 38 clocks and eight entries a read that never
+becomes late still meets the bound of 34 clocks, and the age proof does
+not show that read aging works. F20 and F28 have not been run, so they are
+not yet shown to be caught. For F29
 ``abc bmc3`` found the failure in 2 s of solving, and writing the trace
 took the rest of the time.
 
@@ -602,8 +605,9 @@ F24    a write retires while a forward from it is pending    order      passed a
 F25    the forward source is the oldest queued write of the  order      fails at
        line, not the youngest                                           step 8,
                                                                         63 s
-F26    the age cap comparison of a read is off by one, so    age        not run
-       a read never becomes late
+F26    the age cap comparison of a read is off by one, so    age        passes at
+       a read never becomes late                                        depth 38,
+                                                                        not caught
 F27    a written entry retires under the freeze              order      passes at
                                                                         depth 12
                                                                         and 14,
