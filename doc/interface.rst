@@ -311,7 +311,9 @@ outstanding is reported as LATE.
 A write to rank ``r`` drives the ODT pins selected by ODT0.WR_MAP of rank
 ``r`` high for ODT0.WR_LEN CK starting ODT0.WR_DELAY CK after the command,
 and one CK longer with write CRC. A read uses ODT0.RD_MAP, ODT1.RD_DELAY
-and ODT1.RD_LEN in the same way.
+and ODT1.RD_LEN in the same way. The DRAM applies the termination WL - 2 CK
+after it samples the pin (JESD79-4, section Synchronous ODT Mode), so the
+reset values raise the pin with the write command.
 
 5.5 Initialization and Updates
 ------------------------------
@@ -1221,7 +1223,7 @@ ODT0      1:0      WR_MAP_R0     1
 ODT0      3:2      WR_MAP_R1     2
 ODT0      5:4      RD_MAP_R0     0
 ODT0      7:6      RD_MAP_R1     0
-ODT0      15:8     WR_DELAY      20
+ODT0      15:8     WR_DELAY      0
 ODT0      23:16    WR_LEN        6
 ODT1      7:0      RD_DELAY      0
 ODT1      15:8     RD_LEN        0

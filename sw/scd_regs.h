@@ -144,7 +144,7 @@
 #define SCD_DFI1_RESET                       0x00002020u
 #define SCD_DFI2_RESET                       0x10040000u
 #define SCD_DFI3_RESET                       0x00000040u
-#define SCD_ODT0_RESET                       0x00061409u
+#define SCD_ODT0_RESET                       0x00060009u
 #define SCD_ODT1_RESET                       0x00000000u
 #define SCD_INIT0_RESET                      0x00013880u
 #define SCD_INIT1_RESET                      0x00030D40u

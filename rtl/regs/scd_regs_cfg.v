@@ -203,7 +203,7 @@ module scd_regs_cfg (
       dfi_reset[`SCD_ODT_WR_MAP_R1] = 2'b10;
       dfi_reset[`SCD_ODT_RD_MAP_R0] = 2'b00;
       dfi_reset[`SCD_ODT_RD_MAP_R1] = 2'b00;
-      dfi_reset[`SCD_ODT_WR_DELAY]  = 8'd20;
+      dfi_reset[`SCD_ODT_WR_DELAY]  = 8'd0;
       dfi_reset[`SCD_ODT_WR_LEN]    = 8'd6;
       dfi_reset[`SCD_ODT_RD_DELAY]  = 8'd0;
       dfi_reset[`SCD_ODT_RD_LEN]    = 8'd0;
