@@ -23,7 +23,9 @@ module scd_init_checker #(
     input logic [           RANKS-1:0] rank_hold,
     input logic                        init_done,
     input logic                        init_busy,
-    input logic                        init_redo_valid
+    input logic                        init_redo_valid,
+    input logic                        sw_redo_valid,
+    input logic [                 3:0] redo_count_reg
 );
 
   default clocking cb @(posedge clk);
@@ -78,6 +80,10 @@ module scd_init_checker #(
   a_sw_mrs_held :
   assert property (init_done && m_mnt_valid |-> rank_hold[m_mnt_rank] && mrs_busy)
   else $error("software MRS without a hold");
+
+  a_redo_room :
+  assert property (sw_redo_valid |-> redo_count_reg < 4'd8)
+  else $error("software MRS redo queue overflow");
 
   a_pda_sw_only :
   assert property (m_mnt_valid && m_mnt_tag[`SCD_TAG_PDA] |-> init_done &&

@@ -90,6 +90,7 @@ module scd_datapath_wr #(
   reg                      wr_hit;
   reg                      pda_hit;
   reg                      train_hit;
+  reg                      err_hit;
   reg     [           1:0] hit_phase;
   /* verilator lint_off UNUSEDSIGNAL */  // upper index bits are unused in small builds
   reg     [`SCD_IDX_W-1:0] hit_slot;
@@ -100,6 +101,7 @@ module scd_datapath_wr #(
     wr_hit    = 1'b0;
     pda_hit   = 1'b0;
     train_hit = 1'b0;
+    err_hit   = 1'b0;
     hit_phase = 2'd0;
     hit_slot  = {`SCD_IDX_W{1'b0}};
     for (p = `SCD_PHASES - 1; p >= 0; p = p - 1) begin
@@ -109,15 +111,18 @@ module scd_datapath_wr #(
         wr_hit    = 1'b1;
         pda_hit   = 1'b0;
         train_hit = (slot_src[p*`SCD_SRC_W+:`SCD_SRC_W] == `SCD_SRC_TRAIN);
+        err_hit   = 1'b0;
         hit_phase = p[1:0];
         hit_slot  = slot_tag[p*`SCD_TAG_W+:`SCD_IDX_W];
       end else if (slot_valid[p] && !wr_hit &&
                    (slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W] == `SCD_CMD_MRS) &&
                    ((slot_src[p*`SCD_SRC_W+:`SCD_SRC_W] == `SCD_SRC_INIT) ||
-                    (slot_src[p*`SCD_SRC_W+:`SCD_SRC_W] == `SCD_SRC_TRAIN)) &&
+                    (slot_src[p*`SCD_SRC_W+:`SCD_SRC_W] == `SCD_SRC_TRAIN) ||
+                    (slot_src[p*`SCD_SRC_W+:`SCD_SRC_W] == `SCD_SRC_ERR)) &&
                    slot_tag[p*`SCD_TAG_W+`SCD_TAG_PDA]) begin
         pda_hit   = 1'b1;
         train_hit = (slot_src[p*`SCD_SRC_W+:`SCD_SRC_W] == `SCD_SRC_TRAIN);
+        err_hit   = (slot_src[p*`SCD_SRC_W+:`SCD_SRC_W] == `SCD_SRC_ERR);
         hit_phase = p[1:0];
         hit_slot  = slot_tag[p*`SCD_TAG_W+:`SCD_IDX_W];
       end
@@ -171,6 +176,7 @@ module scd_datapath_wr #(
   reg       burst_valid_reg;
   reg       burst_pda_reg;
   reg       burst_train_reg;
+  reg       burst_err_reg;
   reg [1:0] burst_phase_reg;
 
   always @(posedge clk) begin
@@ -178,11 +184,13 @@ module scd_datapath_wr #(
       burst_valid_reg <= 1'b0;
       burst_pda_reg   <= 1'b0;
       burst_train_reg <= 1'b0;
+      burst_err_reg   <= 1'b0;
       burst_phase_reg <= 2'd0;
     end else begin
       burst_valid_reg <= wr_hit || pda_hit;
       burst_pda_reg   <= pda_hit;
       burst_train_reg <= train_hit;
+      burst_err_reg   <= err_hit;
       burst_phase_reg <= hit_phase;
     end
   end
@@ -235,7 +243,9 @@ module scd_datapath_wr #(
   wire [`SCD_BURST_W-1:0] burst_data = burst_train_reg ? trn_wdata : enc_data;
   wire [`SCD_BURST_MASK_W-1:0] burst_written = burst_train_reg ? {`SCD_BURST_MASK_W{1'b1}} :
                                                                     enc_written;
-  wire [`SCD_DQ_BYTES-1:0] burst_pda_mask = burst_train_reg ? trn_pda_mask : pda_mask;
+  // The error unit's PDA MRS restores MR3 on every device
+  wire [`SCD_DQ_BYTES-1:0] burst_pda_mask = burst_train_reg ? trn_pda_mask :
+                                            burst_err_reg ? {`SCD_DQ_BYTES{1'b1}} : pda_mask;
 
   // ==========================================================================
   // DBI stage: write inversion per lane and beat

@@ -34,6 +34,7 @@ module scd_err #(
     input  wire [RANKS-1:0]                     rank_sr,
     input  wire [RANKS-1:0]                     rank_pd,
     input  wire                                 init_busy,
+    input  wire [`SCD_DQ_BYTES-1:0]             init_pda_mask,
     /* verilator lint_off UNUSEDSIGNAL */  // recovery drains on rd_inflight instead
     input  wire                                 bus_idle,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -89,6 +90,8 @@ module scd_err #(
     output wire                                 sw_redo_rank,
     output wire [2:0]                           sw_redo_index,
     output wire [`SCD_MR_OPCODE_W-1:0]          sw_redo_opcode,
+    output wire                                 sw_redo_pda,
+    output wire [`SCD_DQ_BYTES-1:0]             sw_redo_mask,
     output wire [RANKS-1:0]                     train_restart,
     output wire [RANKS-1:0]                     drift_restart,
 
@@ -265,6 +268,11 @@ module scd_err #(
   wire [                  2:0] sw_index;
   wire [ `SCD_MR_OPCODE_W-1:0] sw_opcode;
   wire                         sw_pda;
+  wire [    `SCD_DQ_BYTES-1:0] sw_mask;
+  wire [            RANKS-1:0] mode_pda;
+  wire [RANKS*`SCD_MR_OPCODE_W-1:0] sw_copy_mr3;
+  wire [RANKS*`SCD_MR_OPCODE_W-1:0] sw_copy_mr1;
+  wire [RANKS*`SCD_MR_OPCODE_W-1:0] sw_copy_mr6;
   wire [            RANKS-1:0] mode_mr3;
   wire [            RANKS-1:0] mode_mr1;
   wire [            RANKS-1:0] mode_mr6;
@@ -281,6 +289,7 @@ module scd_err #(
       .now       (now_reg),
       .par_win   (cfg_err[`SCD_ERR_PAR_WIN]),
       .init_busy (init_busy),
+      .init_pda_mask(init_pda_mask),
       .slot_valid(slot_valid),
       .slot_cmd  (slot_cmd),
       .slot_rank (slot_rank),
@@ -317,9 +326,14 @@ module scd_err #(
       .sw_index  (sw_index),
       .sw_opcode (sw_opcode),
       .sw_pda    (sw_pda),
+      .sw_mask   (sw_mask),
       .mode_mr3  (mode_mr3),
       .mode_mr1  (mode_mr1),
       .mode_mr6  (mode_mr6),
+      .mode_pda_on(mode_pda),
+      .sw_copy_mr3(sw_copy_mr3),
+      .sw_copy_mr1(sw_copy_mr1),
+      .sw_copy_mr6(sw_copy_mr6),
       .mode_owner(mode_owner),
       .rank_cke  (rank_cke),
       .rank_sleep(rank_sleep)
@@ -374,6 +388,10 @@ module scd_err #(
       .mode_mr3        (mode_mr3),
       .mode_mr1        (mode_mr1),
       .mode_mr6        (mode_mr6),
+      .mode_pda        (mode_pda),
+      .sw_copy_mr3     (sw_copy_mr3),
+      .sw_copy_mr1     (sw_copy_mr1),
+      .sw_copy_mr6     (sw_copy_mr6),
       .mode_owner      (mode_owner),
       .init_busy       (init_busy),
       .init_win        (init_win),
@@ -383,6 +401,7 @@ module scd_err #(
       .sw_index        (sw_index),
       .sw_opcode       (sw_opcode),
       .sw_pda          (sw_pda),
+      .sw_mask         (sw_mask),
       .rd_inflight     (rd_inflight),
       .m_mnt_valid     (m_mnt_valid),
       .m_mnt_cmd       (m_mnt_cmd),
@@ -390,6 +409,7 @@ module scd_err #(
       .m_mnt_bg        (m_mnt_bg),
       .m_mnt_ba        (m_mnt_ba),
       .m_mnt_addr      (m_mnt_addr),
+      .m_mnt_tag       (m_mnt_tag),
       .m_mnt_ready     (m_mnt_ready),
       .freeze          (err_freeze),
       .discard_valid   (rd_discard_valid),
@@ -402,6 +422,11 @@ module scd_err #(
       .init_redo_valid (init_redo_valid),
       .init_redo_index (init_redo_index),
       .sw_redo_valid   (sw_redo_valid),
+      .sw_redo_rank    (sw_redo_rank),
+      .sw_redo_index   (sw_redo_index),
+      .sw_redo_opcode  (sw_redo_opcode),
+      .sw_redo_pda     (sw_redo_pda),
+      .sw_redo_mask    (sw_redo_mask),
       .train_restart   (seq_train_restart),
       .drift_restart   (seq_drift_restart),
       .int_par_replay  (int_par_replay),
@@ -411,10 +436,6 @@ module scd_err #(
       .replay_run      (replay_run)
   );
 
-  assign m_mnt_tag      = {`SCD_TAG_W{1'b0}};
-  assign sw_redo_rank   = sw_rank;
-  assign sw_redo_index  = sw_index;
-  assign sw_redo_opcode = sw_opcode;
   assign rd_discard_all = 1'b0;
 
   // ==========================================================================

@@ -12,6 +12,7 @@ module scd_err_hist #(
     input  wire [                 `SCD_TIME_W-1:0] now,
     input  wire [                             7:0] par_win,
     input  wire                                    init_busy,
+    input  wire [                `SCD_DQ_BYTES-1:0] init_pda_mask,
 
     // slot bus
     input  wire [                 `SCD_PHASES-1:0] slot_valid,
@@ -56,11 +57,16 @@ module scd_err_hist #(
     output reg  [                             2:0] sw_index,
     output reg  [           `SCD_MR_OPCODE_W-1:0] sw_opcode,
     output reg                                     sw_pda,
+    output reg  [                `SCD_DQ_BYTES-1:0] sw_mask,
 
     // tracked rank state
     output wire [                       RANKS-1:0] mode_mr3,
     output wire [                       RANKS-1:0] mode_mr1,
     output wire [                       RANKS-1:0] mode_mr6,
+    output wire [                       RANKS-1:0] mode_pda_on,
+    output reg  [      RANKS*`SCD_MR_OPCODE_W-1:0] sw_copy_mr3,
+    output reg  [      RANKS*`SCD_MR_OPCODE_W-1:0] sw_copy_mr1,
+    output reg  [      RANKS*`SCD_MR_OPCODE_W-1:0] sw_copy_mr6,
     output reg  [             RANKS*`SCD_SRC_W-1:0] mode_owner,
     output reg  [                       RANKS-1:0] rank_cke,
     output reg  [                       RANKS-1:0] rank_sleep
@@ -134,6 +140,7 @@ module scd_err_hist #(
   reg [RANKS*ADDR_W-1:0] mrs_addr;
   reg [RANKS*3-1:0] mrs_index;
   reg [RANKS*SRC_W-1:0] mrs_src;
+  reg [RANKS-1:0] mrs_sw;
 
   reg [CMD_W-1:0] cmd;
   reg [SRC_W-1:0] src;
@@ -161,6 +168,7 @@ module scd_err_hist #(
     mrs_addr     = {(RANKS * ADDR_W) {1'b0}};
     mrs_index    = {(RANKS * 3) {1'b0}};
     mrs_src      = {(RANKS * SRC_W) {1'b0}};
+    mrs_sw       = {RANKS{1'b0}};
     for (phase = 0; phase < PHASES; phase = phase + 1) begin
       cmd      = slot_cmd[phase*CMD_W+:CMD_W];
       src      = slot_src[phase*SRC_W+:SRC_W];
@@ -184,6 +192,8 @@ module scd_err_hist #(
             mrs_addr[rank*ADDR_W+:ADDR_W] = addr;
             mrs_index[rank*3+:3]        = index;
             mrs_src[rank*SRC_W+:SRC_W]  = src;
+            mrs_sw[rank]                = (src == `SCD_SRC_INIT) && !init_busy &&
+                !slot_tag[phase*TAG_W+`SCD_TAG_PDA];
           end
         end
       end
@@ -213,6 +223,7 @@ module scd_err_hist #(
   assign mode_mr3 = mode_mpr | mode_pda;
   assign mode_mr1 = mode_wlev;
   assign mode_mr6 = mode_vref;
+  assign mode_pda_on = mode_pda;
 
   genvar r;
   generate
@@ -229,6 +240,19 @@ module scd_err_hist #(
             ((a[BIT_MPR] != mode_mpr[r]) || (a[BIT_PDA] != mode_pda[r]));
         ev_mr1[r] = ev_mrs[r] && from_other && (mr == MR_WLEV) && (a[BIT_WLEV] != mode_wlev[r]);
         ev_mr6[r] = ev_mrs[r] && from_other && (mr == MR_VREF) && (a[BIT_VREF] != mode_vref[r]);
+      end
+
+      // Last software opcode of each mode register, sent to every device
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sw_copy_mr3[r*OPCODE_W+:OPCODE_W] <= {OPCODE_W{1'b0}};
+          sw_copy_mr1[r*OPCODE_W+:OPCODE_W] <= {OPCODE_W{1'b0}};
+          sw_copy_mr6[r*OPCODE_W+:OPCODE_W] <= {OPCODE_W{1'b0}};
+        end else if (ev_mrs[r] && mrs_sw[r]) begin
+          if (mr == MR_MPR) sw_copy_mr3[r*OPCODE_W+:OPCODE_W] <= a[OPCODE_W-1:0];
+          if (mr == MR_WLEV) sw_copy_mr1[r*OPCODE_W+:OPCODE_W] <= a[OPCODE_W-1:0];
+          if (mr == MR_VREF) sw_copy_mr6[r*OPCODE_W+:OPCODE_W] <= a[OPCODE_W-1:0];
+        end
       end
 
       always @(posedge clk) begin
@@ -315,11 +339,13 @@ module scd_err_hist #(
       sw_index  <= 3'd0;
       sw_opcode <= {OPCODE_W{1'b0}};
       sw_pda    <= 1'b0;
+      sw_mask   <= {`SCD_DQ_BYTES{1'b0}};
     end else if (ev_sw) begin
       sw_rank   <= ev_sw_rank;
       sw_index  <= ev_sw_index;
       sw_opcode <= ev_sw_opcode;
       sw_pda    <= ev_sw_pda;
+      sw_mask   <= init_pda_mask;
     end
   end
 

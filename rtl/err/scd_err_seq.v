@@ -51,6 +51,10 @@ module scd_err_seq #(
     input  wire [             RANKS-1:0] mode_mr3,
     input  wire [             RANKS-1:0] mode_mr1,
     input  wire [             RANKS-1:0] mode_mr6,
+    input  wire [             RANKS-1:0] mode_pda,
+    input  wire [RANKS*`SCD_MR_OPCODE_W-1:0] sw_copy_mr3,
+    input  wire [RANKS*`SCD_MR_OPCODE_W-1:0] sw_copy_mr1,
+    input  wire [RANKS*`SCD_MR_OPCODE_W-1:0] sw_copy_mr6,
     input  wire [   RANKS*`SCD_SRC_W-1:0] mode_owner,
     input  wire                          init_busy,
     input  wire                          init_win,
@@ -60,6 +64,7 @@ module scd_err_seq #(
     input  wire [                   2:0] sw_index,
     input  wire [  `SCD_MR_OPCODE_W-1:0] sw_opcode,
     input  wire                          sw_pda,
+    input  wire [     `SCD_DQ_BYTES-1:0] sw_mask,
     input  wire                          rd_inflight,
 
     // maintenance port
@@ -69,6 +74,7 @@ module scd_err_seq #(
     output reg  [         `SCD_BG_W-1:0] m_mnt_bg,
     output reg  [         `SCD_BA_W-1:0] m_mnt_ba,
     output reg  [  `SCD_DRAM_ADDR_W-1:0] m_mnt_addr,
+    output wire [        `SCD_TAG_W-1:0] m_mnt_tag,
     input  wire                          m_mnt_ready,
 
     // freeze, discard and rollback
@@ -85,6 +91,11 @@ module scd_err_seq #(
     output wire                          init_redo_valid,
     output wire [                   2:0] init_redo_index,
     output wire                          sw_redo_valid,
+    output wire                          sw_redo_rank,
+    output wire [                   2:0] sw_redo_index,
+    output wire [  `SCD_MR_OPCODE_W-1:0] sw_redo_opcode,
+    output wire                          sw_redo_pda,
+    output wire [     `SCD_DQ_BYTES-1:0] sw_redo_mask,
     output wire [             RANKS-1:0] train_restart,
     output wire [             RANKS-1:0] drift_restart,
 
@@ -131,6 +142,12 @@ module scd_err_seq #(
   localparam [4:0] ST_SW_MOD = 5'd19;
   localparam [4:0] ST_ROLLBACK = 5'd20;
   localparam [4:0] ST_SW_TRP = 5'd21;
+  localparam [4:0] ST_HAND = 5'd22;
+
+  // Mode registers that a software mode can use, in hand-over order
+  localparam MODES = 3;
+  localparam OWED_W = RANKS * MODES;
+  localparam BIT_PDA = 4;
 
   // Waits in CK start three CK early, because the phase of the placed
   // command is not known here, and end with at most one clock of CK left.
@@ -180,6 +197,12 @@ module scd_err_seq #(
   reg  [           7:0] run_next;
   reg  [           7:0] gap_reg;
   reg  [           7:0] gap_next;
+  reg  [    OWED_W-1:0] reenter_reg;
+  reg  [    OWED_W-1:0] reenter_next;
+  reg  [    OWED_W-1:0] owed_reg;
+  reg  [    OWED_W-1:0] owed_next;
+  reg                   pda_handed_reg;
+  reg                   pda_handed_next;
 
   wire                  placed = m_mnt_valid && m_mnt_ready;
   wire                  wait_over = (wait_ck_reg <= CK_PER_CLOCK);
@@ -213,6 +236,7 @@ module scd_err_seq #(
   wire [RANKS-1:0] need_mr1 = mode_mr1 | doubt_mr1;
   wire [RANKS-1:0] need_mr6 = mode_mr6 | doubt_mr6;
   wire [2:0] restore_of_first = {need_mr6[first_todo], need_mr1[first_todo], need_mr3[first_todo]};
+  wire [2:0] modes_of_first = {mode_mr6[first_todo], mode_mr1[first_todo], mode_mr3[first_todo]};
 
   wire [15:0] t_rp = {8'd0, cfg_tim[`SCD_TIM_RP]};
   wire [15:0] t_mod = {8'd0, cfg_tim[`SCD_TIM_MOD]};
@@ -232,6 +256,7 @@ module scd_err_seq #(
 
   wire [RANKS-1:0] owner_train;
   wire [RANKS-1:0] owner_drift;
+  wire [RANKS-1:0] owner_sw;
   wire             owner_in_window = |(rank_enable & (train_win | drift_win));
 
   genvar r;
@@ -239,8 +264,48 @@ module scd_err_seq #(
     for (r = 0; r < RANKS; r = r + 1) begin : g_owner
       assign owner_train[r] = (mode_owner[r*`SCD_SRC_W+:`SCD_SRC_W] == `SCD_SRC_TRAIN);
       assign owner_drift[r] = (mode_owner[r*`SCD_SRC_W+:`SCD_SRC_W] == `SCD_SRC_DRIFT);
+      assign owner_sw[r]    = (mode_owner[r*`SCD_SRC_W+:`SCD_SRC_W] == `SCD_SRC_INIT);
     end
   endgenerate
+
+  // ==========================================================================
+  // Hand-over to the initialization unit
+  // ==========================================================================
+  // A software mode that the restore has ended is entered again with the
+  // last software opcode of its register, rank by rank in the order MR3,
+  // MR1, MR6. A software PDA MRS of the window follows, once its rank is
+  // back in PDA mode, with the device mask of the original write.
+  reg [OWED_W-1:0] owed_pick;
+  reg              owed_any;
+  reg [RANK_W-1:0] owed_rank;
+  reg [       1:0] owed_mode;
+  integer          owed_r;
+  integer          owed_m;
+
+  always @(*) begin
+    owed_pick = {OWED_W{1'b0}};
+    owed_any  = 1'b0;
+    owed_rank = {RANK_W{1'b0}};
+    owed_mode = 2'd0;
+    for (owed_r = RANKS - 1; owed_r >= 0; owed_r = owed_r - 1) begin
+      for (owed_m = MODES - 1; owed_m >= 0; owed_m = owed_m - 1) begin
+        if (owed_reg[owed_r*MODES+owed_m]) begin
+          owed_pick = {{(OWED_W - 1) {1'b0}}, 1'b1} << (owed_r * MODES + owed_m);
+          owed_any  = 1'b1;
+          owed_rank = owed_r[RANK_W-1:0];
+          owed_mode = owed_m[1:0];
+        end
+      end
+    end
+  end
+
+  wire [OPCODE_W-1:0] copy_mr3 = sw_copy_mr3[owed_rank*OPCODE_W+:OPCODE_W];
+  wire [OPCODE_W-1:0] copy_mr1 = sw_copy_mr1[owed_rank*OPCODE_W+:OPCODE_W];
+  wire [OPCODE_W-1:0] copy_mr6 = sw_copy_mr6[owed_rank*OPCODE_W+:OPCODE_W];
+  wire [OPCODE_W-1:0] sw_rank_mr3 = sw_copy_mr3[sw_rank*OPCODE_W+:OPCODE_W];
+  wire pda_back = reenter_reg[sw_rank*MODES] && sw_rank_mr3[BIT_PDA];
+  wire pda_owed = sw_win && sw_pda && involved_reg[sw_rank] && pda_back && !pda_handed_reg;
+  wire hand = (state_reg == ST_HAND) && (owed_any || pda_owed);
 
   // ==========================================================================
   // Sequencer
@@ -257,6 +322,9 @@ module scd_err_seq #(
     restored_drift_next = restored_drift_reg;
     restore_next  = restore_reg;
     wait_ck_next  = wait_ck_step;
+    reenter_next  = reenter_reg;
+    owed_next     = owed_reg;
+    pda_handed_next = pda_handed_reg;
 
     case (state_reg)
       ST_IDLE: begin
@@ -266,6 +334,9 @@ module scd_err_seq #(
           parity_next   = 1'b0;
           restored_train_next = {RANKS{1'b0}};
           restored_drift_next = {RANKS{1'b0}};
+          reenter_next  = {OWED_W{1'b0}};
+          owed_next     = {OWED_W{1'b0}};
+          pda_handed_next = 1'b0;
         end
       end
 
@@ -309,6 +380,12 @@ module scd_err_seq #(
           if (|restore_of_first) begin
             restored_train_next[first_todo] = owner_train[first_todo];
             restored_drift_next[first_todo] = owner_drift[first_todo];
+            if (owner_sw[first_todo]) begin
+              reenter_next[first_todo*MODES+:MODES] = reenter_reg[first_todo*MODES+:MODES] |
+                  modes_of_first;
+              owed_next[first_todo*MODES+:MODES] = owed_reg[first_todo*MODES+:MODES] |
+                  modes_of_first;
+            end
           end
           if (wake_reg[first_todo]) begin
             state_next = rank_cke[first_todo] ? ST_WAKE_PDE : ST_WAKE_EXIT;
@@ -415,7 +492,7 @@ module scd_err_seq #(
 
       ST_CLOSE_NEXT: begin
         if (!any_todo) begin
-          state_next   = (sw_resend && !sw_enters_mode) ? ST_SW_TRP : ST_ROLLBACK;
+          state_next   = (sw_resend && !sw_enters_mode) ? ST_SW_TRP : ST_HAND;
           rank_next    = sw_rank;
           wait_ck_next = t_rp + PHASE_SLACK;
         end else begin
@@ -446,6 +523,17 @@ module scd_err_seq #(
 
       ST_SW_MOD: begin
         if (wait_over) begin
+          state_next = ST_HAND;
+        end
+      end
+
+      // One MRS per clock, the PDA MRS last
+      ST_HAND: begin
+        if (owed_any) begin
+          owed_next = owed_reg & ~owed_pick;
+        end else if (pda_owed) begin
+          pda_handed_next = 1'b1;
+        end else begin
           state_next = ST_ROLLBACK;
         end
       end
@@ -504,6 +592,9 @@ module scd_err_seq #(
       restored_train_reg <= {RANKS{1'b0}};
       restored_drift_reg <= {RANKS{1'b0}};
       restore_reg  <= 3'd0;
+      reenter_reg  <= {OWED_W{1'b0}};
+      owed_reg     <= {OWED_W{1'b0}};
+      pda_handed_reg <= 1'b0;
       wait_ck_reg  <= 16'd0;
       replay_run   <= 8'd0;
       gap_reg      <= 8'd0;
@@ -519,6 +610,9 @@ module scd_err_seq #(
       restored_train_reg <= restored_train_next;
       restored_drift_reg <= restored_drift_next;
       restore_reg  <= restore_next;
+      reenter_reg  <= reenter_next;
+      owed_reg     <= owed_next;
+      pda_handed_reg <= pda_handed_next;
       wait_ck_reg  <= wait_ck_next;
       replay_run   <= run_next;
       gap_reg      <= gap_next;
@@ -575,6 +669,12 @@ module scd_err_seq #(
 
   assign m_mnt_rank = rank_reg;
 
+  // A rank in PDA mode takes an MRS only with its PDA burst, so the MR3
+  // restore then goes to every device through PDA.
+  wire restore_pda = (state_reg == ST_RESTORE) && restore_reg[0] && mode_pda[rank_reg];
+
+  assign m_mnt_tag = {{(`SCD_TAG_W - 1) {1'b0}}, restore_pda} << `SCD_TAG_PDA;
+
   // ==========================================================================
   // Outputs
   // ==========================================================================
@@ -599,7 +699,14 @@ module scd_err_seq #(
   assign redo_zqcs        = par_done ? (zqcs_win & rank_enable) : {RANKS{1'b0}};
   assign init_redo_valid  = par_done && init_win && init_busy;
   assign init_redo_index  = init_index;
-  assign sw_redo_valid    = par_done && sw_resend && sw_enters_mode;
+  assign sw_redo_valid    = hand;
+  assign sw_redo_rank     = owed_any ? owed_rank[0] : sw_rank;
+  assign sw_redo_index    = !owed_any ? sw_index : (owed_mode == 2'd0) ? 3'd3 :
+                            (owed_mode == 2'd1) ? 3'd1 : 3'd6;
+  assign sw_redo_opcode   = !owed_any ? sw_opcode : (owed_mode == 2'd0) ? copy_mr3 :
+                            (owed_mode == 2'd1) ? copy_mr1 : copy_mr6;
+  assign sw_redo_pda      = !owed_any;
+  assign sw_redo_mask     = sw_mask;
   assign train_restart    = par_done ? (rank_enable & (train_win | restored_train_reg))
                                      : {RANKS{1'b0}};
   assign drift_restart    = par_done ? (rank_enable & (drift_win | restored_drift_reg))

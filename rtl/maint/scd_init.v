@@ -20,7 +20,9 @@ module scd_init #(
     input  wire [                 2:0] mrs_index,
     input  wire [`SCD_MR_OPCODE_W-1:0] mrs_opcode,
     input  wire                        mrs_pda,
+    input  wire [   `SCD_DQ_BYTES-1:0] pda_mask,
     output wire                        mrs_busy,
+    output reg  [   `SCD_DQ_BYTES-1:0] burst_pda_mask,
     output reg                         m_dfi_init_start,
     input  wire                        m_dfi_init_complete,
     output reg                         dram_reset_n,
@@ -43,6 +45,8 @@ module scd_init #(
     input  wire                        sw_redo_rank,
     input  wire [                 2:0] sw_redo_index,
     input  wire [`SCD_MR_OPCODE_W-1:0] sw_redo_opcode,
+    input  wire                        sw_redo_pda,
+    input  wire [   `SCD_DQ_BYTES-1:0] sw_redo_mask,
     // ranks in MPR mode, from the bank unit
     input  wire [           RANKS-1:0] rank_mpr
 );
@@ -54,6 +58,7 @@ module scd_init #(
   localparam ADDR_W = `SCD_DRAM_ADDR_W;
   localparam OPCODE_W = `SCD_MR_OPCODE_W;
   localparam MR_FIELD_W = 32;
+  localparam LANES = `SCD_DQ_BYTES;
   localparam MR_COUNT = 7;
   localparam A10 = 10;
 
@@ -73,6 +78,13 @@ module scd_init #(
   localparam [3:0] ST_SW_MOD = 4'd13;
 
   localparam [2:0] LAST_STEP = 3'd6;
+
+  // Redo queue. A recovery hands over at most one mode re-entry per rank
+  // and mode register (MR3, MR1, MR6) and one PDA MRS, and an entry leaves
+  // the queue when its MRS is placed, so seven entries are never exceeded.
+  localparam REDO_DEPTH = 8;
+  localparam REDO_PTR_W = 3;
+  localparam REDO_W = 1 + 3 + OPCODE_W + 1 + LANES;
 
   // A new hold reaches the scheduler's registered candidates one clock late.
   localparam [1:0] SETTLE = 2'd2;
@@ -154,16 +166,25 @@ module scd_init #(
   reg  [         2:0] sw_index_reg;
   reg  [OPCODE_W-1:0] sw_opcode_reg;
   reg                 sw_pda_reg;
+  reg  [   LANES-1:0] sw_mask_reg;
   reg                 mrs_req_reg;
 
   // Software MRS sent again for error recovery
-  reg                 redo_pending_reg;
-  reg                 redo_pending_next;
-  reg                 redo_active_reg;
-  reg                 redo_active_next;
-  reg                 redo_rank_reg;
-  reg  [         2:0] redo_index_reg;
-  reg  [OPCODE_W-1:0] redo_opcode_reg;
+  reg  [REDO_DEPTH*REDO_W-1:0] redo_queue;
+  reg  [    REDO_PTR_W-1:0] redo_head_reg;
+  reg  [    REDO_PTR_W-1:0] redo_tail_reg;
+  reg  [      REDO_PTR_W:0] redo_count_reg;
+  reg                       redo_active_reg;
+  reg                       redo_active_next;
+
+  wire                      redo_pending = (redo_count_reg != {(REDO_PTR_W + 1) {1'b0}});
+  wire [        REDO_W-1:0] redo_entry = redo_queue[redo_head_reg*REDO_W+:REDO_W];
+  wire                      redo_rank = redo_entry[REDO_W-1];
+  wire [               2:0] redo_index = redo_entry[REDO_W-2-:3];
+  wire [      OPCODE_W-1:0] redo_opcode = redo_entry[LANES+1+:OPCODE_W];
+  wire                      redo_pda = redo_entry[LANES];
+  wire [         LANES-1:0] redo_mask = redo_entry[LANES-1:0];
+  wire                      redo_pop;
 
   wire                placed = m_mnt_valid && m_mnt_ready;
   wire                last_rank = !two_ranks || rank_reg;
@@ -187,7 +208,6 @@ module scd_init #(
     dram_reset_n_next = dram_reset_n;
     done_next         = init_done;
     sw_pending_next   = sw_pending_reg || sw_capture;
-    redo_pending_next = redo_pending_reg || sw_redo_valid;
     redo_active_next  = redo_active_reg;
 
     case (state_reg)
@@ -279,9 +299,9 @@ module scd_init #(
       // The redo is older than any request still pending, so it goes first.
       ST_READY: begin
         settle_next = 2'd0;
-        if (redo_pending_reg) begin
+        if (redo_pending) begin
           state_next       = ST_SW_SETTLE;
-          rank_next        = redo_rank_reg;
+          rank_next        = redo_rank;
           redo_active_next = 1'b1;
         end else if (sw_pending_reg) begin
           state_next       = ST_SW_SETTLE;
@@ -304,12 +324,8 @@ module scd_init #(
         end
       end
 
-      // A redo that arrives once the MRS is placed is kept for another pass.
       ST_SW_MRS: begin
         if (placed) begin
-          if (redo_active_reg) begin
-            redo_pending_next = sw_redo_valid;
-          end
           state_next   = ST_SW_MOD;
           wait_ck_next = {10'd0, cfg_tim[`SCD_TIM_MOD]} + PHASE_SLACK;
         end
@@ -361,12 +377,14 @@ module scd_init #(
       sw_index_reg     <= 3'd0;
       sw_opcode_reg    <= {OPCODE_W{1'b0}};
       sw_pda_reg       <= 1'b0;
+      sw_mask_reg      <= {LANES{1'b0}};
+      burst_pda_mask   <= {LANES{1'b0}};
       mrs_req_reg      <= 1'b0;
-      redo_pending_reg <= 1'b0;
+      redo_queue       <= {(REDO_DEPTH * REDO_W) {1'b0}};
+      redo_head_reg    <= {REDO_PTR_W{1'b0}};
+      redo_tail_reg    <= {REDO_PTR_W{1'b0}};
+      redo_count_reg   <= {(REDO_PTR_W + 1) {1'b0}};
       redo_active_reg  <= 1'b0;
-      redo_rank_reg    <= 1'b0;
-      redo_index_reg   <= 3'd0;
-      redo_opcode_reg  <= {OPCODE_W{1'b0}};
     end else begin
       state_reg        <= state_next;
       rank_reg         <= rank_next;
@@ -381,19 +399,32 @@ module scd_init #(
       m_dfi_init_start <= (state_next == ST_DFI);
       sw_pending_reg   <= sw_pending_next;
       mrs_req_reg      <= mrs_req;
-      redo_pending_reg <= redo_pending_next;
       redo_active_reg  <= redo_active_next;
-      if (sw_redo_valid) begin
-        redo_rank_reg   <= sw_redo_rank && two_ranks;
-        redo_index_reg  <= sw_redo_index;
-        redo_opcode_reg <= sw_redo_opcode;
-      end
       if (sw_capture) begin
         sw_rank_reg   <= mrs_rank && two_ranks;
         sw_index_reg  <= mrs_index;
         sw_opcode_reg <= mrs_opcode;
         sw_pda_reg    <= mrs_pda;
+        sw_mask_reg   <= pda_mask;
       end
+
+      // The burst mask holds from the start of a request to the next one,
+      // so the data path and the error history see the mask of the MRS.
+      if ((state_reg == ST_READY) && (state_next == ST_SW_SETTLE)) begin
+        burst_pda_mask <= redo_pending ? redo_mask : sw_mask_reg;
+      end
+
+      // Redo queue
+      if (sw_redo_valid) begin
+        redo_queue[redo_tail_reg*REDO_W+:REDO_W] <= {sw_redo_rank && two_ranks, sw_redo_index,
+                                                     sw_redo_opcode, sw_redo_pda, sw_redo_mask};
+        redo_tail_reg <= redo_tail_reg + 1'b1;
+      end
+      if (redo_pop) begin
+        redo_head_reg <= redo_head_reg + 1'b1;
+      end
+      redo_count_reg <= redo_count_reg + {{REDO_PTR_W{1'b0}}, sw_redo_valid} -
+          {{REDO_PTR_W{1'b0}}, redo_pop};
       if (!done_next) begin
         rank_hold <= {RANKS{1'b1}};
       end else begin
@@ -406,15 +437,17 @@ module scd_init #(
     end
   end
 
-  assign mrs_busy = sw_pending_reg || redo_pending_reg || redo_active_reg;
+  assign redo_pop = (state_reg == ST_SW_MRS) && placed && redo_active_reg;
+  assign mrs_busy = sw_pending_reg || redo_pending || redo_active_reg;
 
   // ==========================================================================
   // Request
   // ==========================================================================
   wire [         2:0] mr_index = mr_of_step(step_reg);
   wire [OPCODE_W-1:0] mr_opcode = opcode_of(cfg_mr, rank_reg, mr_index);
-  wire [         2:0] sw_mr = redo_active_reg ? redo_index_reg : sw_index_reg;
-  wire [OPCODE_W-1:0] sw_mr_opcode = redo_active_reg ? redo_opcode_reg : sw_opcode_reg;
+  wire [         2:0] sw_mr = redo_active_reg ? redo_index : sw_index_reg;
+  wire [OPCODE_W-1:0] sw_mr_opcode = redo_active_reg ? redo_opcode : sw_opcode_reg;
+  wire                sw_mr_pda = redo_active_reg ? redo_pda : sw_pda_reg;
 
   always @(*) begin
     m_mnt_valid = 1'b1;
@@ -450,7 +483,7 @@ module scd_init #(
         m_mnt_bg                = {1'b0, sw_mr[2]};
         m_mnt_ba                = sw_mr[1:0];
         m_mnt_addr              = sw_mr_opcode;
-        m_mnt_tag[`SCD_TAG_PDA] = sw_pda_reg && !redo_active_reg;
+        m_mnt_tag[`SCD_TAG_PDA] = sw_mr_pda;
       end
 
       default: m_mnt_valid = 1'b0;

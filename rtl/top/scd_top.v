@@ -454,6 +454,9 @@ module scd_top #(
   wire                                    sw_redo_rank;
   wire [2:0]                              sw_redo_index;
   wire [`SCD_MR_OPCODE_W-1:0]             sw_redo_opcode;
+  wire                                    sw_redo_pda;
+  wire [`SCD_DQ_BYTES-1:0]                sw_redo_mask;
+  wire [`SCD_DQ_BYTES-1:0]                init_pda_mask;
   wire [RANKS-1:0]                        train_restart;
   wire [RANKS-1:0]                        drift_restart;
   wire                                    err_busy;
@@ -1112,7 +1115,9 @@ module scd_top #(
       .mrs_index          (mrs_index),
       .mrs_opcode         (mrs_opcode),
       .mrs_pda            (mrs_pda),
+      .pda_mask           (pda_mask),
       .mrs_busy           (mrs_busy),
+      .burst_pda_mask     (init_pda_mask),
       .m_dfi_init_start   (m_dfi_init_start),
       .m_dfi_init_complete(m_dfi_init_complete),
       .dram_reset_n       (dram_reset_n),
@@ -1133,6 +1138,8 @@ module scd_top #(
       .sw_redo_rank       (sw_redo_rank),
       .sw_redo_index      (sw_redo_index),
       .sw_redo_opcode     (sw_redo_opcode),
+      .sw_redo_pda        (sw_redo_pda),
+      .sw_redo_mask       (sw_redo_mask),
       .rank_mpr           (rank_mpr)
   );
 
@@ -1150,7 +1157,7 @@ module scd_top #(
       .rst_n         (rst_n),
       .cfg_dfi       (cfg_dfi),
       .cfg_feat      (cfg_feat),
-      .pda_mask      (pda_mask),
+      .pda_mask      (init_pda_mask),
       .wdb_wr_en     (wdb_wr_en),
       .wdb_wr_slot   (wdb_wr_slot),
       .wdb_wr_data   (wdb_wr_data),
@@ -1303,6 +1310,7 @@ module scd_top #(
       .rank_sr         (rank_sr),
       .rank_pd         (rank_pd),
       .init_busy       (init_busy),
+      .init_pda_mask   (init_pda_mask),
       .bus_idle        (bus_idle),
       .m_mnt_valid     (mnt_req[`SCD_MNT_ERR]),
       .m_mnt_cmd       (mnt_cmd[`SCD_MNT_ERR*`SCD_CMD_W +: `SCD_CMD_W]),
@@ -1344,6 +1352,8 @@ module scd_top #(
       .sw_redo_rank    (sw_redo_rank),
       .sw_redo_index   (sw_redo_index),
       .sw_redo_opcode  (sw_redo_opcode),
+      .sw_redo_pda     (sw_redo_pda),
+      .sw_redo_mask    (sw_redo_mask),
       .train_restart   (train_restart),
       .drift_restart   (drift_restart),
       .err_reg_wr      (err_reg_wr),

@@ -62,6 +62,7 @@ module tb_err;
   logic [                RANKS-1:0] rank_sr;
   logic [                RANKS-1:0] rank_pd;
   logic                             init_busy;
+  logic [                      8:0] init_pda_mask;
   logic                             bus_idle;
   logic                             rd_fault_valid;
   logic [           `SCD_RDF_W-1:0] rd_fault_kind;
@@ -111,6 +112,8 @@ module tb_err;
   logic [BUILDS-1:0] sw_redo_rank;
   logic [BUILDS*3-1:0] sw_redo_index;
   logic [BUILDS*18-1:0] sw_redo_opcode;
+  logic [BUILDS-1:0] sw_redo_pda;
+  logic [BUILDS*9-1:0] sw_redo_mask;
   logic [BUILDS*RANKS-1:0] train_restart;
   logic [BUILDS*RANKS-1:0] drift_restart;
   logic [BUILDS*32-1:0] err_reg_rdata;
@@ -150,6 +153,7 @@ module tb_err;
           .rank_sr         (rank_sr),
           .rank_pd         (rank_pd),
           .init_busy       (init_busy),
+          .init_pda_mask   (init_pda_mask),
           .bus_idle        (bus_idle),
           .m_mnt_valid     (m_mnt_valid[b]),
           .m_mnt_cmd       (m_mnt_cmd[b*CMD_W+:CMD_W]),
@@ -188,6 +192,8 @@ module tb_err;
           .sw_redo_rank    (sw_redo_rank[b]),
           .sw_redo_index   (sw_redo_index[b*3+:3]),
           .sw_redo_opcode  (sw_redo_opcode[b*18+:18]),
+          .sw_redo_pda     (sw_redo_pda[b]),
+          .sw_redo_mask    (sw_redo_mask[b*9+:9]),
           .train_restart   (train_restart[b*RANKS+:RANKS]),
           .drift_restart   (drift_restart[b*RANKS+:RANKS]),
           .err_reg_wr      (err_reg_wr),
@@ -240,6 +246,7 @@ module tb_err;
     logic [2:0] mr;
     logic [17:0] addr;
     logic [6:0] tag;
+    logic [8:0] mask;
     bit init_busy;
   } cmd_t;
 
@@ -260,12 +267,14 @@ module tb_err;
     c.mr = mr[2:0];
     c.addr = addr;
     c.tag = tag;
+    c.mask = '0;
     c.init_busy = 0;
     return c;
   endfunction
 
   function automatic string show(input cmd_t c);
-    return $sformatf("cmd %0d rank %0d mr %0d addr %h", c.cmd, c.rank, c.mr, c.addr);
+    return $sformatf("cmd %0d rank %0d mr %0d addr %h tag %h mask %h", c.cmd, c.rank, c.mr, c.addr,
+                     c.tag, c.mask);
   endfunction
 
   // ==========================================================================
@@ -337,7 +346,7 @@ module tb_err;
   logic [TIME_W-1:0] seen_rd_since, seen_wr_since, seen_discard_since;
   bit seen_wr_en, seen_rd_all, seen_rd_count;
   int sw_redos;
-  cmd_t seen_sw_redo;
+  cmd_t seen_sw_redos[$];
   int discards;
   logic [RANKS-1:0] seen_redo_ref, seen_redo_zqcs, seen_train, seen_drift;
   bit seen_init_redo;
@@ -362,6 +371,7 @@ module tb_err;
     seen_init_redo = 0;
     seen_init_index = 0;
     sw_redos = 0;
+    seen_sw_redos.delete();
     rd_rbs = 0;
     limit_events = 0;
     fatal_events = 0;
@@ -449,6 +459,7 @@ module tb_err;
     slot_src[phase*SRC_W+:SRC_W] = c.src;
     slot_tag[phase*TAG_W+:TAG_W] = c.tag;
     c.init_busy = init_busy;
+    c.mask = init_pda_mask;
     hist.push_back(c);
     track(c);
   endfunction
@@ -541,10 +552,13 @@ module tb_err;
       seen_init_index = init_redo_index[2:0];
     end
     if (sw_redo_valid[B_FULL]) begin
+      cmd_t c;
       sw_redos++;
-      seen_sw_redo = make(`SCD_CMD_MRS, sw_redo_rank[B_FULL], `SCD_SRC_INIT, sw_redo_index[2:0],
-                          sw_redo_opcode[17:0], 0);
-      if (!rb_valid[B_FULL] || !int_par_replay[B_FULL]) fail("software MRS redo outside the rollback");
+      c = make(`SCD_CMD_MRS, sw_redo_rank[B_FULL], `SCD_SRC_INIT, sw_redo_index[2:0],
+               sw_redo_opcode[17:0], {6'd0, sw_redo_pda[B_FULL]});
+      c.mask = sw_redo_pda[B_FULL] ? sw_redo_mask[8:0] : 9'd0;
+      seen_sw_redos.push_back(c);
+      if (!err_freeze[B_FULL] || rb_at >= 0) fail("software MRS redo outside the recovery");
     end
     if (sw_redo_valid[B_MIN] || sw_redo_valid[B_CRC]) fail("software MRS redo without parity replay");
     if (int_replay_limit[B_FULL]) limit_events++;
@@ -593,8 +607,7 @@ module tb_err;
     int init_index;
     logic [RANKS-1:0] involved;
     bit owner_cmd;
-    bit sw_redo;
-    cmd_t sw_cmd;
+    cmd_t redos[$];
   } expect_t;
 
   // A software MRS that sets a mode bit, as the bank unit sees it
@@ -621,6 +634,8 @@ module tb_err;
     bit sim_mpr[RANKS], sim_pda[RANKS], sim_wlev[RANKS], sim_vref[RANKS];
     bit sw = 0;
     cmd_t sw_cmd;
+    logic [17:0] sw_copy[RANKS][7];
+    bit reenter3[RANKS];
     int best = 7;
     e.redo_ref = '0;
     e.redo_zqcs = '0;
@@ -630,7 +645,6 @@ module tb_err;
     e.init_index = 0;
     e.involved = '0;
     e.owner_cmd = 0;
-    e.sw_redo = 0;
     for (int r = 0; r < RANKS; r++) begin
       power[r] = 0;
       mr3_doubt[r] = 0;
@@ -642,6 +656,8 @@ module tb_err;
       sim_pda[r] = 0;
       sim_wlev[r] = 0;
       sim_vref[r] = 0;
+      reenter3[r] = 0;
+      for (int m = 0; m < 7; m++) sw_copy[r][m] = '0;
     end
 
     // Replay the history for the mode bits before each MRS, and mark the
@@ -671,6 +687,8 @@ module tb_err;
           sw_cmd = c;
         end
       end
+      if (c.cmd == `SCD_CMD_MRS && c.src == `SCD_SRC_INIT && !c.init_busy && !c.tag[0])
+        sw_copy[r][c.mr] = c.addr;
       if (c.cmd == `SCD_CMD_MRS) begin
         if (c.mr == 3) begin
           sim_mpr[r] = c.addr[2];
@@ -710,7 +728,9 @@ module tb_err;
       end
       // A rank in VREFDQ training alone can hold open rows, so it is closed
       // before and after its MR6 restore.
-      if (restore3) e.list.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_ERR, 3, mr_value(r, 3), 0));
+      // In PDA mode the MR3 restore reaches every device through PDA
+      if (restore3)
+        e.list.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_ERR, 3, mr_value(r, 3), {6'd0, mode_pda[r]}));
       if (restore1) e.list.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_ERR, 1, mr_value(r, 1), 0));
       if (restore6 && (restore3 || restore1))
         e.list.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_ERR, 6, mr_value(r, 6), 0));
@@ -723,18 +743,28 @@ module tb_err;
       if (power[r]) e.list.push_back(make(`SCD_CMD_REF, r, `SCD_SRC_ERR, 0, 0, 0));
       e.train[r] = train_cmd[r] || ((restore3 || restore1 || restore6) && owner[r] == `SCD_SRC_TRAIN);
       e.drift[r] = drift_cmd[r] || ((restore3 || restore1 || restore6) && owner[r] == `SCD_SRC_DRIFT);
+      // A software mode that the restore ends is entered again by the
+      // initialization unit with the last software opcode.
+      if ((restore3 || restore1 || restore6) && owner[r] == `SCD_SRC_INIT) begin
+        if (mode_mpr[r] || mode_pda[r]) begin
+          e.redos.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_INIT, 3, sw_copy[r][3], 0));
+          reenter3[r] = 1;
+        end
+        if (mode_wlev[r]) e.redos.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_INIT, 1, sw_copy[r][1], 0));
+        if (mode_vref[r]) e.redos.push_back(make(`SCD_CMD_MRS, r, `SCD_SRC_INIT, 6, sw_copy[r][6], 0));
+      end
     end
     for (int r = 0; r < RANKS; r++)
       if (e.involved[r]) e.close.push_back(make(`SCD_CMD_PREA, r, `SCD_SRC_ERR, 0, 18'h400, 0));
-    // A software MRS that enters a mode goes back to its own source, which
-    // stays the owner of the mode.
-    if (sw && !sw_cmd.tag[0] && e.involved[sw_cmd.rank]) begin
-      if (enters_mode(sw_cmd)) begin
-        e.sw_redo = 1;
-        e.sw_cmd = sw_cmd;
-      end else begin
-        e.close.push_back(make(`SCD_CMD_MRS, sw_cmd.rank, `SCD_SRC_ERR, sw_cmd.mr, sw_cmd.addr, 0));
-      end
+    // A software MRS that enters a mode is covered by the mode re-entry, and
+    // a PDA MRS follows the re-entry of PDA mode with its device mask.
+    if (sw && !sw_cmd.tag[0] && e.involved[sw_cmd.rank] && !enters_mode(sw_cmd))
+      e.close.push_back(make(`SCD_CMD_MRS, sw_cmd.rank, `SCD_SRC_ERR, sw_cmd.mr, sw_cmd.addr, 0));
+    if (sw && sw_cmd.tag[0] && e.involved[sw_cmd.rank] && reenter3[sw_cmd.rank] &&
+        sw_copy[sw_cmd.rank][3][4]) begin
+      cmd_t c = make(`SCD_CMD_MRS, sw_cmd.rank, `SCD_SRC_INIT, sw_cmd.mr, sw_cmd.addr, 1);
+      c.mask = sw_cmd.mask;
+      e.redos.push_back(c);
     end
     return e;
   endfunction
@@ -767,7 +797,8 @@ module tb_err;
     foreach (want[i]) begin
       got = err_placed[i+skip];
       if (got.cmd != want[i].cmd || got.rank != want[i].rank ||
-          (got.cmd == `SCD_CMD_MRS && (got.mr != want[i].mr || got.addr != want[i].addr)) ||
+          (got.cmd == `SCD_CMD_MRS && (got.mr != want[i].mr || got.addr != want[i].addr ||
+                                       got.tag[0] != want[i].tag[0])) ||
           (got.cmd == `SCD_CMD_PREA && !got.addr[10]))
         fail($sformatf("command %0d: %s, expected %s", i, show(got), show(want[i])));
       if (discard_at < 0 || got.clock <= discard_at) fail("recovery command before the discard");
@@ -929,11 +960,17 @@ module tb_err;
       fail($sformatf("redo_zqcs %b, expected %b", seen_redo_zqcs, e.redo_zqcs));
     if (seen_train != e.train) fail($sformatf("train_restart %b, expected %b", seen_train, e.train));
     if (seen_drift != e.drift) fail($sformatf("drift_restart %b, expected %b", seen_drift, e.drift));
-    if (sw_redos != (e.sw_redo ? 1 : 0))
-      fail($sformatf("%0d software MRS redos, expected %0d", sw_redos, e.sw_redo));
-    else if (e.sw_redo && (seen_sw_redo.rank != e.sw_cmd.rank || seen_sw_redo.mr != e.sw_cmd.mr ||
-                           seen_sw_redo.addr != e.sw_cmd.addr))
-      fail($sformatf("software MRS redo %s, expected %s", show(seen_sw_redo), show(e.sw_cmd)));
+    if (seen_sw_redos.size() != e.redos.size()) begin
+      fail($sformatf("%0d software MRS redos, expected %0d", seen_sw_redos.size(), e.redos.size()));
+      foreach (seen_sw_redos[i]) $display("  handed over %s", show(seen_sw_redos[i]));
+      foreach (e.redos[i]) $display("  expected %s", show(e.redos[i]));
+    end else begin
+      foreach (e.redos[i])
+        if (seen_sw_redos[i].rank != e.redos[i].rank || seen_sw_redos[i].mr != e.redos[i].mr ||
+            seen_sw_redos[i].addr != e.redos[i].addr || seen_sw_redos[i].tag[0] != e.redos[i].tag[0] ||
+            seen_sw_redos[i].mask != e.redos[i].mask)
+          fail($sformatf("software MRS redo %s, expected %s", show(seen_sw_redos[i]), show(e.redos[i])));
+    end
     if (seen_init_redo != e.init_redo || (e.init_redo && seen_init_index != e.init_index))
       fail($sformatf("init redo %0d index %0d, expected %0d index %0d", seen_init_redo,
                      seen_init_index, e.init_redo, e.init_index));
@@ -975,6 +1012,7 @@ module tb_err;
     rank_sr = '0;
     rank_pd = '0;
     init_busy = 0;
+    init_pda_mask = '0;
     rd_fault_valid = 0;
     fault_next = 0;
     rd_fail_valid = 0;
@@ -1321,6 +1359,34 @@ module tb_err;
     software_mode(0, 1, 18'h00081);
     software_mode(1, 6, 18'h00080);
     software_mode(0, 3, 18'h00010);
+    software_pda();
+  endtask
+
+  // A software PDA MRS in the window, with PDA mode entered before it: MR3
+  // restored through PDA, then PDA mode entered again and the PDA MRS sent
+  // again with the device mask it had
+  task automatic software_pda();
+    section = "software PDA MRS";
+    traffic(20, 1);
+    issue(make(`SCD_CMD_PREA, 0, `SCD_SRC_INIT, 0, 18'h400, 0));
+    issue(make(`SCD_CMD_MRS, 0, `SCD_SRC_INIT, 3, 18'h00010, 0));
+    traffic(40, 1);
+    if (!mode_pda[0] || owner[0] != `SCD_SRC_INIT) fail("software did not enter PDA mode");
+    init_pda_mask = 9'h0A5;
+    issue(make(`SCD_CMD_PREA, 0, `SCD_SRC_INIT, 0, 18'h400, 0));
+    issue(make(`SCD_CMD_MRS, 0, `SCD_SRC_INIT, 6, 18'h00419, 1));
+    traffic(3, 1);
+    init_pda_mask = 9'h1FF;
+    parity_case(30, 1, 0);
+    if (mode_pda[0]) fail("PDA mode not restored");
+
+    // the initialization unit's redos, then software leaves PDA mode
+    issue(make(`SCD_CMD_PREA, 0, `SCD_SRC_INIT, 0, 18'h400, 0));
+    issue(make(`SCD_CMD_MRS, 0, `SCD_SRC_INIT, 3, 18'h00010, 0));
+    issue(make(`SCD_CMD_MRS, 0, `SCD_SRC_INIT, 6, 18'h00419, 1));
+    issue(make(`SCD_CMD_MRS, 0, `SCD_SRC_INIT, 3, 18'h00000, 1));
+    traffic(30, 1);
+    if (mode_pda[0]) fail("software did not leave PDA mode");
   endtask
 
   task automatic software_mode(input int rank, input int mr, input logic [17:0] opcode);

@@ -27,7 +27,9 @@ module tb_init;
   logic [                 2:0] mrs_index;
   logic [`SCD_MR_OPCODE_W-1:0] mrs_opcode;
   logic                        mrs_pda;
+  logic [   `SCD_DQ_BYTES-1:0] pda_mask;
   logic                        mrs_busy;
+  logic [   `SCD_DQ_BYTES-1:0] burst_pda_mask;
   logic                        m_dfi_init_start;
   logic                        m_dfi_init_complete;
   logic                        dram_reset_n;
@@ -48,6 +50,8 @@ module tb_init;
   logic                        sw_redo_rank;
   logic [                 2:0] sw_redo_index;
   logic [`SCD_MR_OPCODE_W-1:0] sw_redo_opcode;
+  logic                        sw_redo_pda;
+  logic [   `SCD_DQ_BYTES-1:0] sw_redo_mask;
   logic [           RANKS-1:0] rank_mpr;
 
   scd_init #(
@@ -65,7 +69,9 @@ module tb_init;
       .mrs_index          (mrs_index),
       .mrs_opcode         (mrs_opcode),
       .mrs_pda            (mrs_pda),
+      .pda_mask           (pda_mask),
       .mrs_busy           (mrs_busy),
+      .burst_pda_mask     (burst_pda_mask),
       .m_dfi_init_start   (m_dfi_init_start),
       .m_dfi_init_complete(m_dfi_init_complete),
       .dram_reset_n       (dram_reset_n),
@@ -86,6 +92,8 @@ module tb_init;
       .sw_redo_rank       (sw_redo_rank),
       .sw_redo_index      (sw_redo_index),
       .sw_redo_opcode     (sw_redo_opcode),
+      .sw_redo_pda        (sw_redo_pda),
+      .sw_redo_mask       (sw_redo_mask),
       .rank_mpr           (rank_mpr)
   );
 
@@ -130,6 +138,7 @@ module tb_init;
     int redo_after;
     int redo_index;
     int sw_redos;
+    bit redo_burst;
   } plan_t;
 
   plan_t plans[$];
@@ -155,6 +164,16 @@ module tb_init;
       p.redo_after = -1;
       p.redo_index = 0;
       p.sw_redos = (i >= 2) ? 3 : 0;
+      p.redo_burst = 0;
+      plans.push_back(p);
+    end
+
+    // Recoveries hand over up to seven MRS before the first is sent
+    for (int i = 0; i < 2; i++) begin
+      p = plans[2 + i];
+      p.name = $sformatf("redo bursts, %s", i[0] ? "two ranks" : "one rank");
+      p.sw_redos = 24;
+      p.redo_burst = 1;
       plans.push_back(p);
     end
 
@@ -200,7 +219,9 @@ module tb_init;
     logic [1:0] ba;
     logic [17:0] addr;
     logic [6:0] tag;
+    logic [8:0] mask;
     bit software;
+    bit redo;
   } cmd_t;
 
   cmd_t expected[$];
@@ -219,7 +240,9 @@ module tb_init;
     c.ba = mr[1:0];
     c.addr = addr;
     c.tag = tag;
+    c.mask = '0;
     c.software = 0;
+    c.redo = 0;
     return c;
   endfunction
 
@@ -271,6 +294,20 @@ module tb_init;
   int sw_index;
   int sw_redos_sent;
 
+  // Redo entries not yet placed, and whether a software request waits
+  function automatic int redos_queued();
+    int n;
+    n = 0;
+    foreach (sw_requests[i]) if (sw_requests[i].redo) n++;
+    if (sw_active && current_sw.redo && mrs_ck < 0) n++;
+    return n;
+  endfunction
+
+  function automatic bit request_waits();
+    foreach (sw_requests[i]) if (!sw_requests[i].redo) return 1;
+    return 0;
+  endfunction
+
   task automatic run_plan();
     longint ck;
     int ranks;
@@ -295,6 +332,7 @@ module tb_init;
     mrs_index = 0;
     mrs_opcode = 0;
     mrs_pda = 0;
+    pda_mask = '0;
     m_dfi_init_complete = 0;
     m_mnt_ready = 0;
     bank_wait = -1;
@@ -317,6 +355,8 @@ module tb_init;
     sw_redo_rank = 0;
     sw_redo_index = 0;
     sw_redo_opcode = 0;
+    sw_redo_pda = 0;
+    sw_redo_mask = 0;
     sw_redos_sent = 0;
     rst_n = 0;
     rank_mpr = '0;
@@ -379,18 +419,24 @@ module tb_init;
       if (init_done && !sw_active && sw_requests.size() == 0 && rank_hold != '0)
         fail("rank held with no software MRS");
 
-      // Error recovery sends a software MRS again, with nothing else pending
-      // or while the last MRS waits out tMOD. It carries no PDA burst.
+      // Error recovery hands over MRS to send again, up to seven before the
+      // first is placed, some with a PDA burst. The firmware's PDA_MASK
+      // changes at random and must not reach a request already taken.
+      if ($urandom_range(7) == 0) pda_mask = 9'($urandom);
       sw_redo_valid = 0;
-      if (sw_redos_sent < plan.sw_redos && init_done && !mrs_req && sw_requests.size() == 0 &&
-          ((!mrs_busy && !sw_active) || (sw_active && mrs_ck >= 0)) && $urandom_range(20) == 0) begin
+      if (sw_redos_sent < plan.sw_redos && init_done && !mrs_req && !request_waits() &&
+          redos_queued() < 7 && $urandom_range(plan.redo_burst ? 2 : 20) == 0) begin
         cmd_t c;
         sw_redo_valid = 1;
         sw_redo_rank = plan.two_ranks ? 1'($urandom) : 1'b0;
         sw_redo_index = 3'($urandom_range(6));
         sw_redo_opcode = 18'($urandom);
-        c = make(`SCD_CMD_MRS, sw_redo_rank, sw_redo_index, sw_redo_opcode, 0);
+        sw_redo_pda = 1'($urandom);
+        sw_redo_mask = 9'($urandom);
+        c = make(`SCD_CMD_MRS, sw_redo_rank, sw_redo_index, sw_redo_opcode, {6'd0, sw_redo_pda});
+        c.mask = sw_redo_mask;
         c.software = 1;
+        c.redo = 1;
         sw_requests.push_back(c);
         req_at = cyc;
         sw_redos_sent++;
@@ -409,6 +455,7 @@ module tb_init;
         mrs_opcode = 18'($urandom);
         mrs_pda = 1'($urandom);
         c = make(`SCD_CMD_MRS, mrs_rank, mrs_index, mrs_opcode, {6'd0, mrs_pda});
+        c.mask = pda_mask;
         c.software = 1;
         sw_requests.push_back(c);
         req_at = cyc;
@@ -523,6 +570,8 @@ module tb_init;
            want.addr,
            want.tag
            ));
+    else if (want.cmd == `SCD_CMD_MRS && want.tag[0] && burst_pda_mask != want.mask)
+      fail($sformatf("PDA MRS burst mask %h, expected %h", burst_pda_mask, want.mask));
     else if (want.cmd inside {`SCD_CMD_ZQCL, `SCD_CMD_PREA} && !got.addr[10])
       fail("A10 low on ZQCL or PREA");
     else if (want.cmd != `SCD_CMD_MRS && got.tag != 0) fail("tag on a non-MRS command");
