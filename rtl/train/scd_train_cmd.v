@@ -259,7 +259,12 @@ module scd_train_cmd (
         else mrs(3'd6, mr6_exit);
       end
 
-      // Final VREFDQ per device through PDA
+      // Final VREFDQ per device through PDA, from PREA after a restart
+      ST_PDA_PRE: begin
+        if (mnt_fire) go_to(ST_PDA_ENTRY);
+        else if (!ref_hold) prea;
+      end
+
       ST_PDA_ENTRY: begin
         if (mnt_fire) go_after(wait_mod, ST_PDA_SET);
         else mrs(3'd3, mr3_pda);

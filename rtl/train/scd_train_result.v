@@ -186,7 +186,7 @@ module scd_train_result (
         endcase
       end
 
-      if (mnt_fire) begin
+      if (mnt_fire || restart_take) begin
         mnt_pda_reg <= 1'b0;
       end
     end

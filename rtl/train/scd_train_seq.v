@@ -205,7 +205,17 @@ module scd_train_seq #(
   // A restart can also arrive while a wait of the sweep runs.
   wire in_sweep = (state_reg >= ST_PREA) && (state_reg <= ST_EXIT2);
   wire wait_in_sweep = (state_reg == ST_WAIT) && (return_reg >= ST_PREA) && (return_reg <= ST_EXIT2);
-  wire sweep_state = in_sweep || wait_in_sweep;
+
+  // After the sweep a restart runs the step again from its start, and in
+  // the per-device VREFDQ writes it runs the writes again from PDA entry,
+  // because the MR6 restore has set every device to the copy's value.
+  wire pda_return = ((return_reg >= ST_PDA_ENTRY) && (return_reg <= ST_PDA_EXIT)) ||
+      (return_reg == ST_ADVANCE);
+  wire in_pda = ((state_reg >= ST_PDA_ENTRY) && (state_reg <= ST_PDA_EXIT)) ||
+      (state_reg == ST_PDA_PRE) || ((state_reg == ST_WAIT) && pda_return);
+  wire in_result = !applying_reg &&
+      ((state_reg == ST_RESULT) || ((state_reg == ST_WAIT) && (return_reg == ST_RESULT)));
+  wire sweep_state = in_sweep || wait_in_sweep || in_pda || in_result;
   assign retry_more = (attempt_reg < retries) && any_left;
 
   // ==========================================================================
@@ -358,7 +368,13 @@ module scd_train_seq #(
         pause_reg     <= 1'b0;
         mnt_valid_reg <= 1'b0;
         point_reg     <= first_point;
-        state_reg     <= ST_PREA;
+        if (in_pda) begin
+          state_reg <= ST_PDA_PRE;
+        end else if (in_result) begin
+          state_reg <= ST_NEXT;
+        end else begin
+          state_reg <= ST_PREA;
+        end
       end else begin
         case (state_reg)
           ST_IDLE: begin
@@ -485,8 +501,8 @@ module scd_train_seq #(
           ST_ADVANCE: step_advance;
 
           ST_PREA, ST_ENTRY, ST_ACT, ST_VPRE, ST_VMRS, ST_VACT, ST_ISSUE, ST_SLOT, ST_CAP,
-          ST_COLLECT, ST_EXIT_PRE, ST_EXIT, ST_EXIT2, ST_PDA_ENTRY, ST_PDA_SET, ST_PDA_CLR,
-          ST_PDA_EXIT: begin
+          ST_COLLECT, ST_EXIT_PRE, ST_EXIT, ST_EXIT2, ST_PDA_PRE, ST_PDA_ENTRY, ST_PDA_SET,
+          ST_PDA_CLR, ST_PDA_EXIT: begin
             if (cmd_go && cmd_go_wait) begin
               wait_then(cmd_wait, cmd_target);
             end else if (cmd_go) begin

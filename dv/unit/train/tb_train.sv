@@ -677,6 +677,7 @@ module tb_train;
 
   // maint_abort while a step runs: the mode is left and entered again
   int abort_seen_exit;
+  int pda_restarts;
 
   function automatic bit in_training_mode(input int r);
     return dev[r].mpr || dev[r].wlvl || dev[r].vref_train || dev[r].pda;
@@ -803,8 +804,31 @@ module tb_train;
         repeat (4) @(negedge clk);
         freeze = 1'b0;
       end
+      begin
+        // Restart rank 0 in its per-device VREFDQ writes, after the error
+        // unit has restored MR3 and MR6 on every device
+        wait (dev[0].pda);
+        repeat (60) @(posedge clk);
+        @(negedge clk);
+        freeze = 1'b1;
+        repeat (4) @(negedge clk);
+        train_restart[0] = 1'b1;
+        dev[0].pda = 0;
+        dev[0].vref_train = 0;
+        dev[0].gap = 0;
+        for (int l = 0; l < LANES; l++) begin
+          dev[0].vref[l] = mr_copy[0][6] & 6'h3F;
+          dev[0].vref_now[l] = dev[0].vref[l];
+        end
+        @(negedge clk);
+        train_restart[0] = 1'b0;
+        repeat (4) @(negedge clk);
+        freeze = 1'b0;
+        pda_restarts++;
+      end
     join
     wait_done(1500000);
+    if (pda_restarts != 1) fail("restart in the VREFDQ writes not exercised");
     $display("noise: %0d training writes, %0d training reads", wr_count, rd_count);
     check_accuracy(2, total, far);
     $display("noise: %0d of %0d lanes and bits more than 2 taps from the centre", far, total);
