@@ -615,10 +615,12 @@ MRn of rank ``r`` is written from its register during initialization. A
 software mode-register write (MRS_CMD) is executed after initialization at
 a safe point: the rank is closed, the MRS is issued, and tMOD passes before
 traffic resumes. With MRS_CMD.PDA set, the MRS is followed by the PDA burst
-of section 5.2 for the devices in PDA_MASK. Firmware must enable PDA in MR3
-first. STATUS.MRS_BUSY is high from the MRS_CMD write until tMOD has passed,
-and also while a software MRS sent again by a parity recovery (section 8.4)
-waits to be sent and for its tMOD.
+of section 5.2 for the devices in PDA_MASK. PDA_MASK is taken with the
+MRS_CMD write, so a later write of PDA_MASK does not reach that MRS.
+Firmware must enable PDA in MR3 first. STATUS.MRS_BUSY is high from the
+MRS_CMD write until tMOD has passed, and also while a software MRS sent
+again by a parity recovery (section 8.4) waits to be sent and for its
+tMOD.
 
 7.4 Training
 ------------
@@ -882,6 +884,8 @@ counted from the placement of the command in its worst phase.
 4. PREA on each rank taking part, in rank order.
 5. A software MRS of the parity window is sent again, after tRP, unless it
    is a PDA write or sets a mode bit (MR3 A2 or A4, MR1 A7, MR6 A7).
+   Software modes that step 2 ended and a software PDA write of the window
+   are handed back to software's own MRS path, as the table below states.
 6. Every write of the CRC or the parity window and every read of the parity
    window are rolled back. INT_STATUS.PAR_REPLAY is raised, and the freeze
    drops in the next clock.
@@ -912,6 +916,8 @@ the window                              PDX. With CKE low: SRX if the last SRE
                                         decided again.
 MPR or PDA mode in force, or an MRS     MR3 restored from the active copy,
 that changed either in the window       then tMOD, before the first PREA.
+                                        In PDA mode the restore is a PDA
+                                        write to every device.
 Write leveling in force or changed in   MR1 restored likewise.
 the window
 VREFDQ training in force or changed in  MR6 restored likewise.
@@ -922,13 +928,20 @@ Power-up MRS or ZQCL in the window      Initialization goes back to the MRS
 during initialization                   step of the earliest mode register
                                         in the window (MR0 for a ZQCL alone).
 Software MRS in the window              Sent again in step 5, except a PDA
-                                        write. One that sets a mode bit is
-                                        sent again as a software MRS
-                                        (section 7.3) after the rollback, so
+                                        write or one that sets a mode bit.
+Software mode in force or entered in    Entered again after the rollback as
+the window, restored in step 2          a software MRS (section 7.3) with
+                                        the last opcode that software wrote
+                                        to that register without PDA, so
                                         that software stays the owner of the
                                         mode.
+Software PDA write in the window        Sent again after the rollback as a
+                                        software MRS with its PDA_MASK,
+                                        after PDA mode is entered again.
 Command of training or drift in the     The step or measurement of the rank
-window, or a restored mode they own     starts again.
+window, or a restored mode they own     starts again. In the per-device
+                                        VREFDQ writes of training, every
+                                        device is written again.
 ======================================  ======================================
 
 The owner of a mode is the source of the MRS that left normal mode. A new
@@ -1482,11 +1495,9 @@ taken once training has finished, and it does not clear STATUS.TRAIN_DONE.
 
 The following limits are seen at the ports and registers:
 
-* A software MRS with PDA in the parity window is not sent again by a parity
-  recovery, because the PDA_MASK of the original write is not kept.
-* A recovery that asks training to restart while training writes its
-  results or sets VREFDQ per device is not taken, so a PDA MRS of training
-  in the parity window can leave a device at its previous VREFDQ.
+* A software PDA write that leaves PDA mode (MR3 A4 clear) is not sent
+  again, because the MR3 restore of the recovery has already left PDA mode
+  on every device.
 * A parity error on a command of the recovery itself is recovered only by the
   alert it raises, which restarts the recovery.
 * With DFI1.RD_TOL above 0, a stray word directly before a late burst and

@@ -171,9 +171,13 @@ presented in the same clock as the first eight beats and is ignored while
 ``m_wbeat_bl10`` is low. Beat 8 holds the CRC of each lane and beat 9 is all
 ones (interface specification, section 8.3). An init MRS with
 ``tag[SCD_TAG_PDA]`` set produces a PDA burst in the same way: DQ0 of every
-lane in ``pda_mask`` is low on all beats, every other bit is high. A
-training WR and a training PDA MRS take their data from the training unit
-(section 14).
+lane in ``pda_mask`` is low on all beats, every other bit is high. The data
+path's ``pda_mask`` is the initialization unit's ``burst_pda_mask``, the
+PDA_MASK taken with the software request or the mask of a redo, held from
+the start of the request to the start of the next. An error unit MRS with
+``tag[SCD_TAG_PDA]`` set produces the burst for every device. A training
+WR and a training PDA MRS take their data from the training unit (section
+14).
 
 The DFI unit raises ``dfi_wrdata_en`` ``tphy_wrlat`` CK after the command
 and drives the beats ``tphy_wrdata`` CK after that. This needs
@@ -439,7 +443,13 @@ no further line and drift starts no tap write. ``train_busy`` rises once the
 lines already queued have been issued (``queues_empty``) and a drift tap
 write under way has completed (``drift_tap_valid`` low). Only then does
 training write RDOFS and PROBE to 0. A ``train_restart`` is taken in the
-states of a sweep and in the waits that return to them.
+states of a sweep, in the result write, in the per-device VREFDQ writes and
+in the waits that return to them, once an open tap write has finished. In
+a sweep the sweep starts again from PREA. In the result write the step
+starts again from its beginning, because the last samples of the sweep can
+have been discarded. In the VREFDQ writes training places PREA and runs
+every write again from the MR3 PDA entry, because the MR6 restore of the
+error unit has set every device to the copy's value.
 
 15 Recovery Requests to the Owners
 ==================================
@@ -460,10 +470,13 @@ Signal                 To              Meaning
 ``drift_restart[r]``   drift           Discard and restart the measurement of
                                        rank r.
 ``sw_redo_valid``      initialization  Send again the software MRS given by
-                                       the three fields below.
+                                       the five fields below.
 ``sw_redo_rank``       initialization  Rank of that MRS.
 ``sw_redo_index``      initialization  Mode register number, 3 bits.
 ``sw_redo_opcode``     initialization  Opcode, ``SCD_MR_OPCODE_W`` bits.
+``sw_redo_pda``        initialization  The MRS is a PDA write.
+``sw_redo_mask``       initialization  Devices of the PDA write,
+                                       ``SCD_DQ_BYTES`` bits.
 =====================  ==============  ========================================
 
 ``redo_ref[r]`` adds one REF to the refresh debt of rank r. An SRX or PDX
@@ -480,16 +493,28 @@ arrives is withdrawn in the next clock, because the restored MR3 can leave
 the rank out of MPR mode and the bank unit would then never accept a
 waiting MPR read.
 
-``sw_redo_valid`` is raised in the clock of the parity rollback for the last
-software MRS of the parity window when that MRS sets a mode bit (MR3 A2 or
-A4, MR1 A7, MR6 A7) and its rank took part in the recovery. The error unit
-does not send that MRS itself. The bank unit makes the source of the MRS
-that leaves normal mode the owner of the mode (section 5), and only the
-owner can send the MRS that ends it. The initialization unit keeps the
-request and runs it as a software MRS of its own (rank held, PREA unless the
-rank is in MPR mode, MRS, tMOD), ahead of a software request still pending.
-``mrs_busy`` stays high until that MRS has waited tMOD, and the PDA tag is
-never set on it.
+The error unit does not send a software mode entry itself. The bank unit
+makes the source of the MRS that leaves normal mode the owner of the mode
+(section 5), and only the owner can send the MRS that ends it. When a
+recovery restores the mode register of a mode that software owns (MR3 MPR
+or PDA, MR1 write leveling, MR6 VREFDQ training), the error unit hands the
+mode back to the initialization unit. After the second PRE-all and before
+the rollback it raises ``sw_redo_valid`` once per clock: for each rank in
+rank order the MR3, MR1 and MR6 entries, each with the last opcode that
+software wrote to that register of the rank without PDA, and then the last
+software MRS of the parity window when it is a PDA write and its rank has
+got PDA mode back, with the PDA_MASK it was sent with. The error unit takes
+that mask from ``init_pda_mask`` when the MRS is shown on the slot bus.
+
+The initialization unit queues the requests and runs each as a software
+MRS of its own (rank held, PREA unless the rank is in MPR mode, MRS, tMOD),
+ahead of a software request still pending and in the order received. An
+entry leaves the queue when its MRS is placed. A recovery hands over at
+most one entry per rank and mode register and one PDA write, and the
+entries of an earlier recovery are either still queued or already placed,
+so seven entries are the most the queue can hold, and it has eight.
+``mrs_busy`` stays high while an entry is queued and until the last MRS has
+waited tMOD.
 
 The refresh unit gives drift its windows. ``maint_ok[r]`` is high while
 rank r is in use, awake, with no self-refresh or power-down entry wanted,

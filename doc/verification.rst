@@ -218,6 +218,13 @@ cover_alert_drift        default  parity errors on two drift MPR reads, then
 cover_alert_train        default  a parity error on an MPR read of training
 cover_drift_urgent       default  tREFI of 2,400 CK with the longest drift
                                   measurement
+maint_pda_resend         default  parity error on a software PDA MRS, then
+                                  PDA_MASK written before the recovery ends
+maint_redo_two           default  parity errors on two software mode
+                                  entries of different mode registers,
+                                  the second before the first is sent again
+maint_train_pda          default  parity error on a PDA MRS of training,
+                                  VREFDQ of every device checked
 =======================  =======  ==========================================
 
 The cases of the protocol models (Protocol Models, section 5) are covered
