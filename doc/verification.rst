@@ -225,6 +225,13 @@ dev_alert_stuck          both     a device holding ALERT_n low, ALERT_STUCK
                                   masked and cleared
 dev_rd_fatal             both     every read word dropped, SLVERR, RD_FATAL
                                   masked and cleared
+maint_pda_resend         default  parity error on a software PDA MRS, then
+                                  PDA_MASK written before the recovery ends
+maint_redo_two           default  parity errors on two software mode
+                                  entries of different mode registers,
+                                  the second before the first is sent again
+maint_train_pda          default  parity error on a PDA MRS of training,
+                                  VREFDQ of every device checked
 =======================  =======  ==========================================
 
 The cases of the protocol models (Protocol Models, section 5) are covered
