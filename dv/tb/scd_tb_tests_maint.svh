@@ -129,7 +129,8 @@
     eye.vref_centre[0][2] = copy + 3;
     fork
       begin
-        wait (dram.pda_mode(0));
+        // A function call in a wait is not re-evaluated, so poll each clock
+        while (!dram.pda_mode(0)) @(posedge clk);
         dram.errm.arm(DEV_MRS, 0, one_device(4), 5, 6);
       end
     join_none
