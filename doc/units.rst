@@ -123,10 +123,10 @@ exit on a rank whose CKE is low.
 The bank unit tracks each rank's mode from the MRS commands it places (MR3
 MPR and PDA bits, MR1 write leveling, MR6 VREFDQ training). While a rank is
 not in normal mode only the source that set the mode may place commands on
-it. The MPR bit of every rank is exported as ``rank_mpr``, and the
-initialization unit sends a software MRS to a rank in MPR mode without the
-PREA in front of it, because that mode takes no PREA and has every bank
-closed.
+it. The MPR and write leveling bits of every rank are exported as
+``rank_mpr`` and ``rank_wlev``, and the initialization unit sends a
+software MRS to a rank in either mode without the PREA in front of it,
+because neither mode takes a PREA and both have every bank closed.
 
 6 Slot Bus
 ==========

@@ -326,7 +326,8 @@ module scd_dfi_timing_formal #(
       .m_slot_cke    (slot_cke),
       .m_slot_reset_n(slot_reset_n),
       .bus_idle      (bus_idle),
-      .rank_mpr      ()
+      .rank_mpr      (),
+      .rank_wlev     ()
   );
 
   logic [NP*`SCD_DRAM_ADDR_W-1:0] dfi_address;

@@ -68,7 +68,8 @@ module scd_bank #(
     output wire                                                         m_slot_reset_n,
     output wire                                                         bus_idle,
     // rank modes for the mode-register sources
-    output wire [                                            RANKS-1:0] rank_mpr
+    output wire [                                            RANKS-1:0] rank_mpr,
+    output wire [                                            RANKS-1:0] rank_wlev
 );
 
   // ==========================================================================
@@ -238,6 +239,7 @@ module scd_bank #(
       .rank_xpr    (rank_xpr),
       .rank_normal (rank_normal),
       .rank_mpr    (rank_mpr),
+      .rank_wlev   (rank_wlev),
       .rank_owner  (rank_owner)
   );
 

@@ -37,6 +37,7 @@ module scd_bank_state #(
     output reg  [           RANKS-1:0] rank_xpr,
     output wire [           RANKS-1:0] rank_normal,
     output wire [           RANKS-1:0] rank_mpr,
+    output wire [           RANKS-1:0] rank_wlev,
     output reg  [         RANKS*3-1:0] rank_owner
 );
 
@@ -110,6 +111,7 @@ module scd_bank_state #(
 
   assign rank_normal = ~(mode_mpr | mode_pda | mode_wlev | mode_vref);
   assign rank_mpr    = mode_mpr;
+  assign rank_wlev   = mode_wlev;
 
   genvar r;
   generate

@@ -47,8 +47,9 @@ module scd_init #(
     input  wire [`SCD_MR_OPCODE_W-1:0] sw_redo_opcode,
     input  wire                        sw_redo_pda,
     input  wire [   `SCD_DQ_BYTES-1:0] sw_redo_mask,
-    // ranks in MPR mode, from the bank unit
-    input  wire [           RANKS-1:0] rank_mpr
+    // ranks in MPR or write leveling mode, from the bank unit
+    input  wire [           RANKS-1:0] rank_mpr,
+    input  wire [           RANKS-1:0] rank_wlev
 );
 
 
@@ -310,11 +311,12 @@ module scd_init #(
         end
       end
 
-      // A rank in MPR mode takes no PREA and has every bank closed.
+      // A rank in MPR or write leveling mode takes no PREA and has every
+      // bank closed.
       ST_SW_SETTLE: begin
         settle_next = settle_reg + 2'd1;
         if (settle_reg == SETTLE - 2'd1) begin
-          state_next = rank_mpr[rank_reg] ? ST_SW_MRS : ST_SW_PREA;
+          state_next = (rank_mpr[rank_reg] || rank_wlev[rank_reg]) ? ST_SW_MRS : ST_SW_PREA;
         end
       end
 

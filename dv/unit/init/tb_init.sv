@@ -53,6 +53,7 @@ module tb_init;
   logic                        sw_redo_pda;
   logic [   `SCD_DQ_BYTES-1:0] sw_redo_mask;
   logic [           RANKS-1:0] rank_mpr;
+  logic [           RANKS-1:0] rank_wlev;
 
   scd_init #(
       .RANKS(RANKS)
@@ -94,7 +95,8 @@ module tb_init;
       .sw_redo_opcode     (sw_redo_opcode),
       .sw_redo_pda        (sw_redo_pda),
       .sw_redo_mask       (sw_redo_mask),
-      .rank_mpr           (rank_mpr)
+      .rank_mpr           (rank_mpr),
+      .rank_wlev          (rank_wlev)
   );
 
   always #1 clk = ~clk;
@@ -360,6 +362,7 @@ module tb_init;
     sw_redos_sent = 0;
     rst_n = 0;
     rank_mpr = '0;
+    rank_wlev = '0;
     repeat (3) @(posedge clk);
     #0.5;
     rst_n = 1;
@@ -499,6 +502,9 @@ module tb_init;
           // the bank unit's MPR mode, from the MR3 writes it places
           if (m_mnt_cmd == `SCD_CMD_MRS && {m_mnt_bg[0], m_mnt_ba} == 3'd3)
             rank_mpr[m_mnt_rank] = m_mnt_addr[2];
+          // and its write leveling mode, MR1 A7
+          if (m_mnt_cmd == `SCD_CMD_MRS && {m_mnt_bg[0], m_mnt_ba} == 3'd1)
+            rank_wlev[m_mnt_rank] = m_mnt_addr[7];
         end else begin
           bank_wait--;
         end
@@ -537,8 +543,9 @@ module tb_init;
         sw_active = 1;
         mrs_ck = -1;
         want = current_sw;
-        // a rank in MPR mode takes no PREA, so its MRS comes first
-        if (rank_mpr[current_sw.rank]) begin
+        // a rank in MPR or write leveling mode takes no PREA, so its MRS
+        // comes first
+        if (rank_mpr[current_sw.rank] || rank_wlev[current_sw.rank]) begin
           mrs_ck = ck;
         end else begin
           want.cmd = `SCD_CMD_PREA;
