@@ -7,7 +7,7 @@ JOBS    ?= $(shell nproc)
 
 export BUILD JOBS
 
-.PHONY: all lint elab test test-unit test-top mutants formal formal-bugs coverage model clean
+.PHONY: all lint elab test test-unit test-top mutants formal formal-full formal-bugs coverage model clean
 
 all: lint elab test
 
@@ -42,6 +42,10 @@ mutants:
 # SymbiYosys proofs at small size
 formal:
 	@bash dv/formal/run.sh
+
+# The same proofs with the long full_* tasks
+formal-full:
+	@FORMAL_FULL=1 bash dv/formal/run.sh
 
 # Each proof against the deliberate test bug copies of dv/formal/bugs.tsv
 formal-bugs:

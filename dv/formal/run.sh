@@ -3,7 +3,8 @@
 # run.sh : run every SymbiYosys task of dv/formal
 # ============================================================================
 # A task passes only when SymbiYosys reports PASS; an error, an unknown
-# result or a missing tool is a failure.
+# result or a missing tool is a failure. Tasks named full_* run only with
+# FORMAL_FULL=1, because they take far longer than the rest.
 set -uo pipefail
 cd "$(dirname "$0")"
 out=$(realpath -m "../../${BUILD:-build}/formal")
@@ -15,6 +16,7 @@ names=()
 for file in *.sby; do
   proof=${file%.sby}
   for task in $(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$file"); do
+    [[ $task == full_* && ${FORMAL_FULL:-0} != 1 ]] && continue
     name=${proof}_$task
     names+=("$name")
     echo "$file $task $name"

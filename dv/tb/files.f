@@ -15,6 +15,8 @@ dv/sva/scd_train_sweep_checker.sv
 dv/sva/scd_train_checker.sv
 dv/sva/scd_drift_checker.sv
 dv/sva/scd_err_top_checker.sv
+dv/sva/scd_alert_replay_rules.sv
+dv/sva/scd_alert_replay_checker.sv
 dv/sva/scd_err_checker.sv
 dv/sva/scd_sched_order_rules.sv
 dv/sva/scd_sched_order_checker.sv

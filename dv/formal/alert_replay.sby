@@ -1,0 +1,34 @@
+[tasks]
+replay
+cover
+full_replay
+
+[options]
+replay: mode bmc
+replay: depth 21
+cover: mode cover
+cover: vcd off
+cover: depth 28
+full_replay: mode bmc
+full_replay: depth 28
+
+[engines]
+replay: abc bmc3
+cover: smtbmc yices
+full_replay: abc bmc3
+
+[script]
+read_slang -D FORMAL -I common --top scd_alert_formal common/scd_sync.v sched/*.v err/scd_err_alert.v err/scd_err_hist.v err/scd_err_seq.v scd_alert_replay_rules.sv scd_alert_formal.sv
+prep -top scd_alert_formal
+flatten
+memory_map
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../../rtl/common
+../../rtl/sched
+../../rtl/err
+../sva/scd_alert_replay_rules.sv
+scd_alert_formal.sv
