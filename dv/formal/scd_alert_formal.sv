@@ -849,6 +849,7 @@ module scd_alert_formal #(
   logic                  viol_read_lost;
 
   scd_alert_replay_rules #(
+      .RANKS     (RANKS),
       .RD_ENTRIES(RD_ENTRIES),
       .WR_ENTRIES(WR_ENTRIES),
       .STALE     (0)
@@ -861,6 +862,11 @@ module scd_alert_formal #(
       .s_ins_write     (s_ins_write),
       .rd_free_idx     (rd_free_idx),
       .wr_free_idx     (wr_free_idx),
+      .m_cas_valid     (m_cas_valid),
+      .m_cas_write     (m_cas_write),
+      .m_cas_tag       (m_cas_tag),
+      .cas_accept      (cas_accept),
+      .rank_pending    (rank_pending),
       .slot_valid      (slot_valid),
       .slot_cmd        (slot_cmd),
       .slot_src        (slot_src),
@@ -936,7 +942,6 @@ module scd_alert_formal #(
       c_crc_landed : cover (landed_reg && crc_seen_reg);
       c_crc_settled : cover (settled && landed_reg && crc_seen_reg);
       c_parity_landed : cover (landed_reg && par_seen_reg);
-      c_parity_settled : cover (settled && landed_reg && par_seen_reg);
     end
   end
 

@@ -4,6 +4,7 @@
 `include "scd_defs.vh"
 
 module scd_alert_replay_checker #(
+    parameter RANKS      = 2,
     parameter RD_ENTRIES = 64,
     parameter WR_ENTRIES = 48
 ) (
@@ -15,6 +16,11 @@ module scd_alert_replay_checker #(
     input logic                              s_ins_write,
     input logic [            `SCD_IDX_W-1:0] rd_free_idx,
     input logic [            `SCD_IDX_W-1:0] wr_free_idx,
+    input logic                              m_cas_valid,
+    input logic                              m_cas_write,
+    input logic [            `SCD_TAG_W-1:0] m_cas_tag,
+    input logic                              cas_accept,
+    input logic [                 RANKS-1:0] rank_pending,
     input logic [           `SCD_PHASES-1:0] slot_valid,
     input logic [`SCD_PHASES*`SCD_CMD_W-1:0] slot_cmd,
     input logic [`SCD_PHASES*`SCD_SRC_W-1:0] slot_src,
@@ -50,6 +56,7 @@ module scd_alert_replay_checker #(
   logic                  viol_read_lost;
 
   scd_alert_replay_rules #(
+      .RANKS     (RANKS),
       .RD_ENTRIES(RD_ENTRIES),
       .WR_ENTRIES(WR_ENTRIES),
       .STALE     (1)
@@ -65,13 +72,14 @@ module scd_alert_replay_checker #(
   else report("a write entry written again with no alert rollback of it");
   a_write_lost :
   assert property (@(posedge clk) disable iff (!rst_n) !viol_write_lost)
-  else report("a rolled-back write entry left the queue before it was written again");
+  else report("a rolled-back write entry left the queue or stopped pending before it was written again");
   a_read_lost :
   assert property (@(posedge clk) disable iff (!rst_n) !viol_read_lost)
-  else report("a rolled-back read left the queues before it was issued again");
+  else report("a rolled-back read left the queues or stopped pending before it was issued again");
 endmodule
 
 bind scd_sched scd_alert_replay_checker #(
+    .RANKS     (RANKS),
     .RD_ENTRIES(RD_ENTRIES),
     .WR_ENTRIES(WR_ENTRIES)
 ) u_alert_replay_checker (

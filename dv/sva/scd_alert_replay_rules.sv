@@ -4,6 +4,7 @@
 `include "scd_defs.vh"
 
 module scd_alert_replay_rules #(
+    parameter RANKS      = 2,
     parameter RD_ENTRIES = 64,
     parameter WR_ENTRIES = 48,
     parameter STALE      = 1
@@ -16,6 +17,11 @@ module scd_alert_replay_rules #(
     input  logic                              s_ins_write,
     input  logic [            `SCD_IDX_W-1:0] rd_free_idx,
     input  logic [            `SCD_IDX_W-1:0] wr_free_idx,
+    input  logic                              m_cas_valid,
+    input  logic                              m_cas_write,
+    input  logic [            `SCD_TAG_W-1:0] m_cas_tag,
+    input  logic                              cas_accept,
+    input  logic [                 RANKS-1:0] rank_pending,
     input  logic [           `SCD_PHASES-1:0] slot_valid,
     input  logic [`SCD_PHASES*`SCD_CMD_W-1:0] slot_cmd,
     input  logic [`SCD_PHASES*`SCD_SRC_W-1:0] slot_src,
@@ -67,6 +73,9 @@ module scd_alert_replay_rules #(
   wire       ins_read = s_ins_valid && !s_ins_write;
   wire       ins_write = s_ins_valid && s_ins_write;
   wire       fwd_take = fwd_valid && fwd_ready;
+  wire       cas_take = m_cas_valid && cas_accept;
+  wire       cas_wq = m_cas_tag[`SCD_TAG_WRQ];
+  wire [IW-1:0] cas_entry = m_cas_tag[IW-1:0];
   wire       alert_rb = rb_valid && rb_wr_en;
 
   // ==========================================================================
@@ -150,6 +159,15 @@ module scd_alert_replay_rules #(
   logic [NW-1:0][TW-1:0] wr_stamp;
   logic [NW-1:0]         wr_stale;
 
+  // A rolled-back entry waits for its column command or forward, and while
+  // it waits the scheduler must report its rank pending.
+  logic [NR-1:0]         rd_wait;
+  logic [NW-1:0]         mg_wait;
+  logic [NW-1:0]         wr_wait;
+  logic [NR-1:0]         rd_wait_reg;
+  logic [NW-1:0]         mg_wait_reg;
+  logic [NW-1:0]         wr_wait_reg;
+
   logic [NR-1:0]         rd_hit;
   logic [NW-1:0]         mg_hit;
   logic [NW-1:0]         wr_back;
@@ -170,6 +188,37 @@ module scd_alert_replay_rules #(
       mg_hit[e] = alert_t0 && (merge_on_slot[e] ||
           (mg_out[e] && !mg_stale[e] && at_or_after(mg_stamp[e], rd_since)));
       wr_back[e] = alert_rb && wr_written[e] && !wr_stale[e] && at_or_after(wr_stamp[e], wr_since);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_wait     <= '0;
+      mg_wait     <= '0;
+      wr_wait     <= '0;
+      rd_wait_reg <= '0;
+      mg_wait_reg <= '0;
+      wr_wait_reg <= '0;
+    end else begin
+      rd_wait_reg <= rd_wait;
+      mg_wait_reg <= mg_wait;
+      wr_wait_reg <= wr_wait;
+      for (int e = 0; e < NR; e++) begin
+        if (alert_rb && (rd_window[e] || rd_hit[e])) rd_wait[e] <= 1'b1;
+        if ((cas_take && !cas_wq && (cas_entry == IW'(e))) || rd_gone[e] ||
+            (ins_read && (rd_free_idx == IW'(e))))
+          rd_wait[e] <= 1'b0;
+      end
+      for (int e = 0; e < NW; e++) begin
+        if (alert_rb && (mg_window[e] || mg_hit[e])) mg_wait[e] <= 1'b1;
+        if (wr_back[e]) wr_wait[e] <= 1'b1;
+        if ((cas_take && cas_wq && !m_cas_write && (cas_entry == IW'(e))) || mg_gone[e] ||
+            (ins_write && (wr_free_idx == IW'(e))))
+          mg_wait[e] <= 1'b0;
+        if ((cas_take && cas_wq && m_cas_write && (cas_entry == IW'(e))) ||
+            (ins_write && (wr_free_idx == IW'(e))))
+          wr_wait[e] <= 1'b0;
+      end
     end
   end
 
@@ -297,6 +346,10 @@ module scd_alert_replay_rules #(
   logic write_lost;
   logic read_lost;
 
+  // rank_pending is registered, so it shows an entry returned to pending
+  // from the second clock after the rollback.
+  wire none_pending = (rank_pending == '0);
+
   always_comb begin
     window_read = 1'b0;
     write_extra = 1'b0;
@@ -305,15 +358,18 @@ module scd_alert_replay_rules #(
     for (int e = 0; e < NR; e++) begin
       if (rd_done_valid && (rd_done_entry == IW'(e)) && (rd_window[e] || rd_hit[e]))
         window_read = 1'b1;
-      if (queues_empty && rd_owed[e]) read_lost = 1'b1;
+      if ((queues_empty && rd_owed[e]) || (rd_wait[e] && rd_wait_reg[e] && none_pending))
+        read_lost = 1'b1;
     end
     for (int e = 0; e < NW; e++) begin
       if (rmw_done_valid && (rmw_done_entry == IW'(e)) && (mg_window[e] || mg_hit[e]))
         window_read = 1'b1;
       if (wr_on_slot[e] && wr_written[e]) write_extra = 1'b1;
-      if ((ins_write && (wr_free_idx == IW'(e)) && wr_owed[e]) || (queues_empty && wr_owed[e]))
+      if ((ins_write && (wr_free_idx == IW'(e)) && wr_owed[e]) || (queues_empty && wr_owed[e]) ||
+          (wr_wait[e] && wr_wait_reg[e] && none_pending))
         write_lost = 1'b1;
-      if (queues_empty && mg_owed[e]) read_lost = 1'b1;
+      if ((queues_empty && mg_owed[e]) || (mg_wait[e] && mg_wait_reg[e] && none_pending))
+        read_lost = 1'b1;
     end
   end
 
