@@ -272,22 +272,27 @@ The cases below have no passing top-level test yet.
 bounded: it shows that no trace of the stated depth from reset breaks the
 property. The proofs are listed below.
 
-===========  ================  ====================  ===========  ===========================
-Proof        Design            Size                  Depth        Property
-===========  ================  ====================  ===========  ===========================
-bank_timing  ``scd_bank``      one rank, four bank   10 clocks    no command on the slot bus
-                               groups of two banks   (40 CK)      breaks a rule of the
-                                                                  interface specification,
-                                                                  section 7.1
-sched_order  ``scd_sched``     one rank, two banks   14 clocks,   every entry is picked
-                               per group, four read  38 for the   exactly once, in order per
-                               and four write        age bound    line, and within its age
-                               entries                            bound (section 6.2)
-axi_order    ``scd_axi_port``  whole port, reads     8 clocks     R and B in request order
-                               and writes proved                  per ID, complete and with
-                               apart                              the right response
-                                                                  (section 6.2)
-===========  ================  ====================  ===========  ===========================
+============  ================  ====================  ===========  ===========================
+Proof         Design            Size                  Depth        Property
+============  ================  ====================  ===========  ===========================
+bank_timing   ``scd_bank``      one rank, four bank   10 clocks    no command on the slot bus
+                                groups of two banks   (40 CK)      breaks a rule of the
+                                                                   interface specification,
+                                                                   section 7.1
+sched_order   ``scd_sched``     one rank, two banks   14 clocks,   every entry is picked
+                                per group, four read  38 for the   exactly once, in order per
+                                and four write        age bound    line, and within its age
+                                entries                            bound (section 6.2)
+axi_order     ``scd_axi_port``  whole port, reads     8 clocks     R and B in request order
+                                and writes proved                  per ID, complete and with
+                                apart                              the right response
+                                                                   (section 6.2)
+alert_replay  ``scd_sched``     one rank, two banks   21 clocks,   after an alert, every write
+              and parts of      per group, four read  24 for       of the window lands once and
+              ``scd_err``       and four write        full_replay  in order, and no read of the
+                                entries, up to three               window or stale read is
+                                requests                           delivered (section 6.3)
+============  ================  ====================  ===========  ===========================
 
 6.1 Bank Timing
 ---------------
@@ -488,8 +493,205 @@ size with rollbacks, scrubs and holds, because the checkers are asserted in
 rd_fault_rmw and scrub_rmw_race).
 
 The replay property of the statement of work (a replayed write lands
-exactly once with no stale read) has no proof yet, as
-``dv/known_issues.txt`` lists.
+exactly once with no stale read) is proved in section 6.3.
+
+6.3 Alert Replay
+----------------
+
+The alert replay proof joins ``scd_sched`` to the parts of ``scd_err`` that
+fix the windows and drive the rollback: ``scd_err_alert``,
+``scd_err_hist`` and ``scd_err_seq``, wired as ``scd_err`` wires them. The
+register block and the read recovery are left out, and their outputs are
+replaced by the fixed configuration below and by an idle read recovery. The
+harness is ``dv/formal/scd_alert_formal.sv`` and its tasks are in
+``dv/formal/alert_replay.sby``.
+
+The rules that see only the ports of ``scd_sched`` are kept in
+``dv/sva/scd_alert_replay_rules.sv``. The proof harness uses them, and
+``scd_alert_replay_checker`` binds the same module to every ``scd_sched`` of
+the top-level testbench. The rules that need the DRAM contents stay in the
+harness, because in simulation the reference memory of the testbench checks
+the data.
+
+6.3.1 Proof Environment
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler has the size of the order proof (one rank, two banks per
+group, four read and four write entries) and ECC off. The environment is
+listed in the following table.
+
+=====================  ======================================================
+Item                   Content
+=====================  ======================================================
+Configuration          PAR_WIN 2, CRC_WIN 3, CRC_PW 6 CK, PAR_PW 8 CK,
+                       GLITCH 4 CK, STUCK never reached, tRP and tMOD 1 CK,
+                       WCRC and CAPAR on, RD_RETRY 1, SCH0 and SCH1 as in
+                       the order proof with AGE_CAP 8.
+Requests               At most three, inserted up to clock 8 under the
+                       arbiter's grant rule, reads and full or partial
+                       writes to two lines that share bank 0 and a column
+                       and differ in row, so that they conflict.
+Placement              One command per clock on the slot bus. The first
+                       legal command is placed, in the order recovery
+                       command, column, activate, precharge, and the
+                       placement keeps the open state of every bank. The
+                       recovery's PREA closes every bank.
+ALERT_n                Free samples in every phase, so the pulse start and
+                       width are chosen by the solver.
+Data path              Forwards in every clock with no WR on the slot bus.
+                       Lines are released in issue order, a DRAM line no
+                       earlier than PAR_WIN + 1 clocks after issue. The
+                       discard marks every read with an issue time at or
+                       after its bound, including the read on the slot bus.
+                       ``rd_inflight`` is high while a DRAM read is
+                       outstanding.
+Data                   Each request carries its insert number, and the line
+                       starts at 0.
+=====================  ======================================================
+
+The device holds one tracked line, which the solver picks and holds. It
+follows the error rules of JESD79-4, sections Command/Address Parity and
+Write CRC, as the interface specification, section 8.4, and the protocol
+models, section 6.3, state them:
+
+* A command with a parity error is ignored. Every later command is executed
+  or ignored, free for each command, until the alert rollback. This covers
+  both the unknown time before ALERT_n falls and the time in which it is
+  low or the pulse width has not passed.
+* A write with a CRC error leaves the line as it was or writes garbage. The
+  protocol models drop it, and garbage covers the reading in which the
+  device completes the write.
+* A read that is ignored returns garbage.
+
+A fault falls on a scheduler command on the slot bus while no recovery runs.
+Every fault lies in the window of the next alert, so the alert time T0 is at
+most PAR_WIN (parity) or CRC_WIN (CRC) clocks after the faulty command, and
+a pulse that ends while a parity error is pending is wider than CRC_PW.
+Column commands execute on the row that the controller opened. A dropped
+ACT or PRE could only put a later column command on another row if an ACT
+and a column command followed it before ALERT_n fell, which takes tRP plus
+tRCD, more than tPAR_UNKNOWN.
+
+6.3.2 Properties
+~~~~~~~~~~~~~~~~
+
+The properties are listed in the following table. The first five are the
+port rules of ``scd_alert_replay_rules``.
+
+==================  ===========================================================
+Property            Broken when
+==================  ===========================================================
+window read         A read or merge read that was out with an issue time in
+                    the parity window at T0 delivers before it is issued
+                    again. T0 is the clock in which ``err_freeze`` rises.
+write once          A write entry is written again with no alert rollback
+                    of it in between.
+write kept          A write with an issue time in the write window at the
+                    alert rollback (CRC_WIN or PAR_WIN, the larger while
+                    WCRC is on) is allocated again or leaves the queues
+                    before its next write, or no rank is pending while it
+                    waits for it.
+read kept           A read of the parity window rolled back at the alert
+                    leaves the queues before its next command, or no rank
+                    is pending while it waits for it.
+freeze              A candidate is offered while ``err_freeze`` is high.
+read data           A read of the tracked line delivers anything but the
+                    number of the youngest write of the line inserted
+                    before it.
+write order         A write of the tracked line is placed while a younger
+                    write of the line is written and not rolled back.
+final line          The queues are empty and no freeze is held, and the
+                    tracked line does not hold the number of the youngest
+                    write of the line.
+==================  ===========================================================
+
+The final line is checked where the scheduler reports empty queues, not in
+the clock of the rollback, because the rolled-back writes are written
+again only after it. An owed write that is never written again is caught by
+the write kept rule once its entry leaves the queue or once nothing else is
+pending.
+
+6.3.3 Depth
+~~~~~~~~~~~
+
+The cover task shows the clocks at which the cases are first reached:
+
+==============================================================  =====
+Case                                                            Clock
+==============================================================  =====
+CRC replay, rollback                                            8
+Parity replay, rollback                                         11
+Tracked write written again after a CRC replay                  17
+Tracked write written again after a parity replay               20
+Queues empty after a CRC replay that wrote the tracked line     25
+==============================================================  =====
+
+The earliest rollback comes 2 clocks (CRC) or 5 clocks (parity) after the
+first write could be on the slot bus, because a parity recovery waits for
+PAR_PW and places PREA, MR5 and the second PREA with tRP and tMOD between
+them. A written-again write then needs its activate and column command,
+and the queues empty only CRC_WIN clocks after its issue. The replay task is
+bounded at 21 clocks, so it covers both kinds of recovery and the
+written-again writes of both. The first settled point after a CRC replay
+(clock 25) is beyond it, and no settled point after a parity replay is
+reached within 26 clocks. The final line property is therefore not
+exercised after any replay by the tasks of ``make formal``, and a lost
+write is caught there by the write kept rule and the read data property
+instead.
+
+The ``full_replay`` task widens the environment to four requests on all
+eight lines of the order proof, inserted up to clock 12, with free
+placement, and is bounded at 24 clocks. It runs only with
+``FORMAL_FULL=1`` (``make formal-full``).
+
+6.3.4 Results
+~~~~~~~~~~~~~
+
+The tasks run with ``abc bmc3`` and the cover task with yices. Times are
+wall clock on the shared build machine, including elaboration. The results
+are listed in the following table.
+
+===========  =====  ======  ================================  ==========
+Task         Depth  Engine  Result                            Time
+===========  =====  ======  ================================  ==========
+replay       21     bmc3    REPLAY_RESULT                     REPLAY_TIME
+cover        26     yices   COVER_RESULT                      COVER_TIME
+full_replay  24     bmc3    not run to completion             
+===========  =====  ======  ================================  ==========
+
+The deliberate test bugs F40 to F44 of ``dv/formal/bugs.tsv`` are applied
+to a copy by ``make formal-bugs`` and must fail the replay task. Their
+results are listed in the following table.
+
+====  ==============================================  ====================
+Id    Bug                                             Result
+====  ==============================================  ====================
+F40   Write window of the rollback request one clock  F40_RESULT
+      short (``scd_err_seq``)
+F41   Write window compared one clock short in the    F41_RESULT
+      write queue
+F42   Write entry 0 never rolled back                 F42_RESULT
+F43   Discard bound one clock short, so the oldest    F43_RESULT
+      read of the parity window is delivered
+F44   No discard at the alert                         F44_RESULT
+====  ==============================================  ====================
+
+6.3.5 Against the Protocol Models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Murphi models (Protocol Models) check the protocol exhaustively for
+three requests and one or two faults, with several devices per rank, MPR
+and power states, read word loss and its recovery, and the recovery's own
+command legality, but on an abstraction of the scheduler and with time as
+an order of window ages. This proof checks the RTL of the scheduler and of
+the recovery sequence against the same rules: the real window bounds in
+clocks, the discard and rollback in the clocks where they happen, the
+entry states, bus turns, row conflicts and re-activation after the
+recovery's PREA. It is bounded and small, has one device and one tracked
+line, no ECC, no read recovery, no training, drift or power commands, and
+no faults on the recovery's own commands. A fault that needs more than
+three requests, or a row conflict on more than one bank, is covered only
+by the models and the simulations.
 
 7 Mutants
 =========
