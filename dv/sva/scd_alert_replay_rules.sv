@@ -272,8 +272,6 @@ module scd_alert_replay_rules #(
           mg_window[e] <= alert_t0;
           mg_owed[e]   <= 1'b0;
         end
-        // a scrub that found nothing to correct completes with no write
-        if (rmw_done_valid && !rmw_done_keep && (rmw_done_entry == IW'(e))) wr_written[e] <= 1'b1;
         if (wr_back[e]) begin
           wr_written[e] <= 1'b0;
           wr_owed[e]    <= 1'b1;
