@@ -654,26 +654,31 @@ are listed in the following table.
 ===========  =====  ======  ================================  ==========
 Task         Depth  Engine  Result                            Time
 ===========  =====  ======  ================================  ==========
-replay       21     bmc3    REPLAY_RESULT                     REPLAY_TIME
-cover        26     yices   COVER_RESULT                      COVER_TIME
+replay       21     bmc3    pass                              1,367 s
+cover        26     yices   not run at this depth             
 full_replay  24     bmc3    not run to completion             
+
 ===========  =====  ======  ================================  ==========
 
-The deliberate test bugs F40 to F44 of ``dv/formal/bugs.tsv`` are applied
+The replay time was taken with the host loaded far beyond its cores, and an
+earlier version of the harness without the pending-rank part of the kept
+rules passed the same task in 340 s. The cover steps above come from a
+run at depth 28 (206 s), which also held a cover of a settled point after a
+parity replay and failed only on that cover. The deliberate test bugs F40 to F44 of ``dv/formal/bugs.tsv`` are applied
 to a copy by ``make formal-bugs`` and must fail the replay task. Their
 results are listed in the following table.
 
 ====  ==============================================  ====================
 Id    Bug                                             Result
 ====  ==============================================  ====================
-F40   Write window of the rollback request one clock  F40_RESULT
+F40   Write window of the rollback request one clock  not yet run  
       short (``scd_err_seq``)
-F41   Write window compared one clock short in the    F41_RESULT
+F41   Write window compared one clock short in the    not yet run  
       write queue
-F42   Write entry 0 never rolled back                 F42_RESULT
-F43   Discard bound one clock short, so the oldest    F43_RESULT
+F42   Write entry 0 never rolled back                 not yet run  
+F43   Discard bound one clock short, so the oldest    not yet run  
       read of the parity window is delivered
-F44   No discard at the alert                         F44_RESULT
+F44   No discard at the alert                         not yet run  
 ====  ==============================================  ====================
 
 6.3.5 Against the Protocol Models
