@@ -655,9 +655,8 @@ are listed in the following table.
 Task         Depth  Engine  Result                            Time
 ===========  =====  ======  ================================  ==========
 replay       21     bmc3    pass                              1,367 s
-cover        26     yices   not run at this depth             
-full_replay  24     bmc3    not run to completion             
-
+cover        26     yices   not run at this depth
+full_replay  24     bmc3    not run to completion
 ===========  =====  ======  ================================  ==========
 
 The replay time was taken with the host loaded far beyond its cores, and an
