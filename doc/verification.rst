@@ -670,7 +670,7 @@ results are listed in the following table.
 ====  ==============================================  ====================
 Id    Bug                                             Result
 ====  ==============================================  ====================
-F40   Write window of the rollback request one clock  fails write once at
+F40   Write window of the rollback request one clock  fails at step 19
       short (``scd_err_seq``)
 F41   Write window compared one clock short in the    not yet run  
       write queue
