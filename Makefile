@@ -47,6 +47,11 @@ formal:
 formal-bugs:
 	@bash dv/formal/bugs.sh
 
+# Mixed-fault soak of the default build, seeds from SOAK_SEEDS
+.PHONY: soak
+soak:
+	@bash dv/scripts/soak.sh
+
 # Line, branch and cover point figures merged from the data of make test
 coverage:
 	@bash dv/scripts/coverage.sh

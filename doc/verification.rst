@@ -218,6 +218,17 @@ cover_alert_drift        default  parity errors on two drift MPR reads, then
 cover_alert_train        default  a parity error on an MPR read of training
 cover_drift_urgent       default  tREFI of 2,400 CK with the longest drift
                                   measurement
+wcrc_random_dbi          default  random traffic on two ranks with write CRC
+                                  and write DBI on and no fault, checked by
+                                  the devices' CRC, with no alert or replay
+wcrc_random_dm           default  the same with ECC off and DM in place of
+                                  write DBI
+qos_weights              both     four saturating ports with weights 1, 2, 4
+                                  and 8 (section 3.1)
+qos_urgent               both     urgent read latency while three ports
+                                  saturate (section 3.1)
+soak_short               default  mixed-fault soak of 300 requests a port
+                                  (section 3.2)
 =======================  =======  ==========================================
 
 The cases of the protocol models (Protocol Models, section 5) are covered
@@ -239,6 +250,98 @@ Model case    Test
 
 A test that fails in a build that runs it is listed in
 ``dv/known_issues.txt`` with its reason.
+
+3.1 Arbiter Shares and Urgent Latency
+-------------------------------------
+
+In ``qos_weights`` each port keeps 32 single-line reads to random lines of
+one rank outstanding, so the read queue stays full and every entry that
+frees is a grant for which all four ports wait. By the weighted round robin
+of the interface specification, section 6.3, a round is then 15 grants and
+port ``p`` takes ``WEIGHT_p`` of them in a row. The shares are counted in R
+beats over 8,000 lines after a warm-up of 3,000 clocks. At each edge of the
+window a port's count can be off by a partial round (15 lines) and by the
+lines held in the read queue (64) and the release queue (4), so the
+tolerance is 2 x 83 lines of the total, 2.1 percentage points at 8,000
+lines. The expected shares are listed in the following table.
+
+====  ======  ==============  ================
+Port  Weight  Expected share  Accepted range
+====  ======  ==============  ================
+0     1       6.67 percent    4.6 to 8.7
+1     2       13.33 percent   11.3 to 15.4
+2     4       26.67 percent   24.6 to 28.7
+3     8       53.33 percent   51.3 to 55.4
+====  ======  ==============  ================
+
+In ``qos_urgent`` ports 0 to 2 keep 16 single-line reads and up to 16
+full-line writes each in flight at ARQOS 0, and port 3 sends 150 urgent
+single-line reads (ARQOS 15) one at a time, 0 to 40 clocks apart. At most
+48 reads hold read queue entries, so the urgent line finds a free entry and
+is granted ahead of the weights at once. Its latency from the AR handshake
+to the last R beat must stay within the sum of the terms below, which the
+test computes from the programmed timings and prints. Every column command
+is costed at tFAW / 4 CK, the activate rate of one rank when each command
+misses its page. The clocks are those of the default build.
+
+===============  ===========================================  ========
+Term             Rule                                         Clocks
+===============  ===========================================  ========
+idle             urgent read to a closed bank with no other   measured
+                 traffic, the largest of six
+write run        a late read turns the bus after at most      284
+                 AGE_CAP clocks and 8 more writes, then
+                 WL + burst + tWTR_L
+older reads      at most 48 older late reads, 8 to a run,     291
+                 with 8 writes, RTW and the write-to-read
+                 turn between runs
+bank             tRC, a precharge of another row and the      19
+                 activate
+refresh          tRP + tRFC1, one refresh of its rank         146
+===============  ===========================================  ========
+
+The urgent reads must also take less time on average than the reads of
+ports 0 to 2 issued in the same window, because they are granted ahead of
+the weights and scheduled above every read that is not late.
+
+3.2 Soak
+--------
+
+``soak_short`` and ``soak_long`` run random traffic on four ports over two
+ranks with rank-1 mirroring and every feature of the default build on: ECC,
+write CRC, CA parity, read and write DBI, drift tracking with planted eyes
+that drift by up to 3 taps, 2x refresh and ZQCS. A fifth of the requests go
+to an ECC region of 1,024 lines on both ranks, written before the faults
+start. The faults are listed in the following table.
+
+==================  ========================================================
+Fault               Injection
+==================  ========================================================
+CA parity           one device misses a command, on average one in 800
+                    commands, at least 2,000 CK after the previous flip,
+                    alternating with write CRC
+write CRC           one DQ bit of the next write burst flipped on one lane
+read return         one dropped, late or spurious word at a time, armed 1 to
+                    64 words ahead every 1,500 to 3,000 clocks
+ECC                 one or two bits flipped in one beat of an ECC region
+                    line every 200 to 600 clocks, each line once, and only
+                    8,000 clocks after its last write
+==================  ========================================================
+
+Every read line is checked against the reference memory, and a double-bit
+line must come back with SLVERR. Every write must end with OKAY, and every
+illegal burst with SLVERR. The cycle watchdog and the 20,000-clock progress
+limit catch a hang. At the end every line of the ECC region is read once
+more, no read may have failed (RD_COUNT), because the read faults are too
+far apart to name one read three times, and no read sample may have fallen
+outside the drifting eye. Each run prints ``SOAK`` lines with its clocks,
+requests, injected faults by kind and the error unit counters.
+
+``soak_short`` is in the test list. ``make soak`` builds the default top
+level once without coverage into ``$BUILD/soak/default`` and runs
+``soak_long`` (3,000 requests a port, ``SOAK_REQUESTS``) for every seed of
+``SOAK_SEEDS`` (1 to 8 by default), ``JOBS`` at a time, and prints ``N
+passed, N failed``.
 
 4 Targets
 =========
