@@ -343,6 +343,9 @@ level once without coverage into ``$BUILD/soak/default`` and runs
 ``SOAK_SEEDS`` (1 to 8 by default), ``JOBS`` at a time, and prints ``N
 passed, N failed``.
 
+The tests of sections 3.1 and 3.2 and ``make soak`` have not yet been run,
+as ``dv/known_issues.txt`` states.
+
 4 Targets
 =========
 

@@ -171,8 +171,8 @@
   // ==========================================================================
   // QoS: urgent read latency under saturation
   // ==========================================================================
-  // Ports 0 to 2 keep 16 single-line reads and 16 full-line writes each in
-  // flight at 2:1, so at most 48 reads hold read queue entries and a free
+  // Ports 0 to 2 keep 16 single-line reads and up to 16 full-line writes
+  // each in flight, so at most 48 reads hold read queue entries and a free
   // entry is always there for the urgent line. Port 3 sends one urgent read
   // at a time with ARQOS 15.
   localparam int QOS_URGENT_SAMPLES = 150;
