@@ -1,5 +1,5 @@
 // ============================================================================
-// scd_sched.v : request scheduler, candidate selection and ordering
+// scd_sched.v : request scheduler, queues and candidate outputs
 // ============================================================================
 `include "scd_defs.vh"
 
@@ -126,8 +126,6 @@ module scd_sched #(
   localparam BANKS = RANKS * `SCD_BANK_GROUPS * BANKS_PER_GROUP;
   localparam BANK_W = $clog2(BANKS);
   localparam BA_BITS = $clog2(BANKS_PER_GROUP);
-  localparam GROUP_W = BANK_W - BA_BITS;
-  localparam RANK_SHIFT = BA_BITS + `SCD_BG_W;
   localparam WR_COUNT_W = $clog2(WR_ENTRIES + 1);
   localparam PAGE_W = 16;
   localparam PRESCALE_W = 15;
@@ -144,14 +142,6 @@ module scd_sched #(
     begin
       full_index = {rank, bg, ba[BA_BITS-1:0]};
       bank_of    = full_index[BANK_W-1:0];
-    end
-  endfunction
-
-  function automatic [BANKS-1:0] bank_one_hot;
-    input [BANK_W-1:0] bank;
-    begin
-      bank_one_hot       = {BANKS{1'b0}};
-      bank_one_hot[bank] = 1'b1;
     end
   endfunction
 
@@ -194,31 +184,31 @@ module scd_sched #(
   // ==========================================================================
   // Candidate registers
   // ==========================================================================
-  reg                   cas_valid_reg;
-  reg                   cas_write_reg;
-  reg                   cas_queue_reg;
-  reg  [`SCD_IDX_W-1:0] cas_index_reg;
-  reg                   cas_rank_reg;
-  reg  [ `SCD_BG_W-1:0] cas_bg_reg;
-  reg  [ `SCD_BA_W-1:0] cas_ba_reg;
-  reg  [`SCD_COL_W-1:0] cas_col_reg;
-  reg  [    BANK_W-1:0] cas_bank_reg;
-  reg  [     BANKS-1:0] cas_ap_bank_reg;
+  wire                  cas_valid_reg;
+  wire                  cas_write_reg;
+  wire                  cas_queue_reg;
+  wire [`SCD_IDX_W-1:0] cas_index_reg;
+  wire                  cas_rank_reg;
+  wire [ `SCD_BG_W-1:0] cas_bg_reg;
+  wire [ `SCD_BA_W-1:0] cas_ba_reg;
+  wire [`SCD_COL_W-1:0] cas_col_reg;
+  wire [    BANK_W-1:0] cas_bank_reg;
+  wire [     BANKS-1:0] cas_ap_bank_reg;
   wire                  cas_ap = cas_ap_bank_reg[cas_bank_reg];
 
-  reg                   act_valid_reg;
-  reg                   act_rank_reg;
-  reg  [ `SCD_BG_W-1:0] act_bg_reg;
-  reg  [ `SCD_BA_W-1:0] act_ba_reg;
-  reg  [`SCD_ROW_W-1:0] act_row_reg;
-  reg  [    BANK_W-1:0] act_bank_reg;
+  wire                  act_valid_reg;
+  wire                  act_rank_reg;
+  wire [ `SCD_BG_W-1:0] act_bg_reg;
+  wire [ `SCD_BA_W-1:0] act_ba_reg;
+  wire [`SCD_ROW_W-1:0] act_row_reg;
+  wire [    BANK_W-1:0] act_bank_reg;
 
   wire                  pre_shown;
   wire [    BANK_W-1:0] pre_shown_bank;
 
-  reg                   fwd_valid_reg;
-  reg  [`SCD_IDX_W-1:0] fwd_rd_reg;
-  reg  [`SCD_IDX_W-1:0] fwd_wr_reg;
+  wire                  fwd_valid_reg;
+  wire [`SCD_IDX_W-1:0] fwd_rd_reg;
+  wire [`SCD_IDX_W-1:0] fwd_wr_reg;
 
   wire                  pre_rank_field = (RANKS > 1) ? pre_shown_bank[BANK_W-1] : 1'b0;
 
@@ -273,97 +263,13 @@ module scd_sched #(
   // pending, so they are dropped to keep the age order.
   wire pick_drop = rb_valid;
 
-  // ==========================================================================
-  // Row state events
-  // ==========================================================================
-  // Own commands update the row-hit bits in the clock they are accepted,
-  // which is when the bank unit's open-row table changes too. Closes placed
-  // by other sources arrive from the slot bus one clock later, where the
-  // open-row table already masks them.
-  reg [BANKS-1:0] slot_clear;
-
-  integer p;
-  integer b;
-  always @* begin
-    slot_clear = {BANKS{1'b0}};
-    b          = 0;
-    for (p = 0; p < `SCD_PHASES; p = p + 1) begin
-      if (slot_valid[p]) begin
-        case (slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W])
-          `SCD_CMD_PRE, `SCD_CMD_RDA, `SCD_CMD_WRA:
-          slot_clear = slot_clear |
-              bank_one_hot(bank_of(slot_rank[p], slot_bg[p*`SCD_BG_W+:`SCD_BG_W],
-                                   slot_ba[p*`SCD_BA_W+:`SCD_BA_W]));
-          `SCD_CMD_PREA, `SCD_CMD_REF, `SCD_CMD_SRE: begin
-            for (b = 0; b < BANKS; b = b + 1) begin
-              if ((b >> RANK_SHIFT) == (slot_rank[p] ? 1 : 0)) slot_clear[b] = 1'b1;
-            end
-          end
-          default: slot_clear = slot_clear;
-        endcase
-      end
-    end
-  end
-
-  wire [BANKS-1:0] pre_clear = pre_fire ? bank_one_hot(pre_shown_bank) : {BANKS{1'b0}};
-  wire [BANKS-1:0] ap_clear = cas_fire ? (bank_one_hot(cas_bank_reg) & cas_ap_bank_reg) :
-      {BANKS{1'b0}};
-  wire [BANKS-1:0] bank_clear = slot_clear | pre_clear | ap_clear;
-
-  // ==========================================================================
-  // Per-bank permissions
-  // ==========================================================================
-  // The candidates on show are not yet in the bank unit's hints, so their
-  // effects are masked here: the bank group of a column command (tCCD_L),
-  // the group of an activate (tRRD_L), and every bank they touch.
-  wire [GROUP_W-1:0] cas_group_reg = cas_bank_reg[BANK_W-1:BA_BITS];
-  wire [GROUP_W-1:0] act_group_reg = act_bank_reg[BANK_W-1:BA_BITS];
-
-  // The precharge pick sees the rank hold one clock late, which keeps the
-  // hold input off the pick path. The shown precharge is still masked with
-  // the hold of the clock it is placed in, so a held rank never gets one and
-  // each edge of a hold costs at most one clock of precharge picks.
-  reg [RANKS-1:0] rank_hold_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) rank_hold_reg <= {RANKS{1'b1}};
-    else rank_hold_reg <= rank_hold;
-  end
-
-  wire [BANKS-1:0] hold_bank;
+  wire [BANKS-1:0] bank_clear;
   wire [BANKS-1:0] reserve_expired;
+  wire [BANKS-1:0] page_expired;
   wire [BANKS-1:0] cas_rd_bank_ok;
   wire [BANKS-1:0] cas_wr_bank_ok;
   wire [BANKS-1:0] act_bank_ok;
   wire [BANKS-1:0] pre_bank_base;
-
-  genvar gb;
-  generate
-    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
-      localparam [BANK_W-1:0] BANK_ID = gb;
-      localparam integer GROUP_NUM = gb >> BA_BITS;
-      localparam [GROUP_W-1:0] GROUP_ID = GROUP_NUM[GROUP_W-1:0];
-      localparam RANK_ID = gb >> RANK_SHIFT;
-
-      wire shown_cas_bank = cas_valid_reg & (cas_bank_reg == BANK_ID);
-      wire shown_act_bank = act_valid_reg & (act_bank_reg == BANK_ID);
-      wire shown_pre_bank = pre_shown & (pre_shown_bank == BANK_ID);
-      wire shown_cas_group = cas_valid_reg & (cas_group_reg == GROUP_ID);
-      wire shown_act_group = act_valid_reg & (act_group_reg == GROUP_ID);
-      wire cas_block = shown_cas_group | shown_pre_bank | shown_act_bank |
-          (shown_cas_bank & cas_ap_bank_reg[gb]);
-
-      assign hold_bank[gb] = rank_hold[RANK_ID];
-      assign cas_rd_bank_ok[gb] = bank_open[gb] & bank_rd_ok[gb] & ~hold_bank[gb] & ~cas_block &
-          ~reserve_expired[gb];
-      assign cas_wr_bank_ok[gb] = bank_open[gb] & bank_wr_ok[gb] & ~hold_bank[gb] & ~cas_block &
-          ~reserve_expired[gb];
-      assign act_bank_ok[gb] = ~bank_open[gb] & bank_act_ok[gb] & ~hold_bank[gb] &
-          ~shown_act_group & ~shown_pre_bank & ~shown_cas_bank;
-      assign pre_bank_base[gb] = bank_open[gb] & bank_pre_ok[gb] & ~rank_hold_reg[RANK_ID] &
-          ~shown_pre_bank & ~shown_cas_bank & ~shown_act_bank;
-    end
-  endgenerate
 
   // ==========================================================================
   // Insert
@@ -387,10 +293,10 @@ module scd_sched #(
   wire [     BANKS-1:0] ap_bank;
   wire [     BANKS-1:0] pre_entry_ok;
   reg  [     BANKS-1:0] reserved_reg;
-  reg                   write_mode_reg;
-  reg                   write_any_reg;
-  reg                   fwd_hold_reg;
-  reg                   merge_hold_reg;
+  wire                  write_mode_reg;
+  wire                  write_any_reg;
+  wire                  fwd_hold_reg;
+  wire                  merge_hold_reg;
   wire                  merge_room;
   reg  [     BANKS-1:0] rq_miss_reg;
   reg  [     BANKS-1:0] wq_miss_reg;
@@ -735,197 +641,108 @@ module scd_sched #(
     end
   end
 
-  // A reserved bank grants RESERVE_LIMIT column commands to the late hits
-  // of its open row, counted from the reservation or from its last
-  // activate. Then it takes no more column commands and is closed for the
-  // late miss, so a stream of younger late hits cannot hold it.
-  localparam RESERVE_W = 2;
-  localparam [RESERVE_W-1:0] RESERVE_LIMIT = 2'd3;
-
-  reg [BANKS*RESERVE_W-1:0] reserve_count_reg;
-
-  generate
-    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_reserve
-      localparam [BANK_W-1:0] BANK_ID = gb;
-      wire [RESERVE_W-1:0] count = reserve_count_reg[gb*RESERVE_W+:RESERVE_W];
-      wire reset_count = !reserved_reg[gb] || (act_fire && (act_bank_reg == BANK_ID));
-      assign reserve_expired[gb] = reserved_reg[gb] & (count == RESERVE_LIMIT);
-      always @(posedge clk) begin
-        if (!rst_n || reset_count) reserve_count_reg[gb*RESERVE_W+:RESERVE_W] <= {RESERVE_W{1'b0}};
-        else if (cas_fire && (cas_bank_reg == BANK_ID) && !reserve_expired[gb])
-          reserve_count_reg[gb*RESERVE_W+:RESERVE_W] <= count + {{(RESERVE_W - 1) {1'b0}}, 1'b1};
-      end
-    end
-  endgenerate
-
   // ==========================================================================
-  // Page timeout
+  // Per-bank row events, permissions, reservations and page timeout
   // ==========================================================================
-  reg  [BANKS*PAGE_W-1:0] page_count_reg;
-  wire [       BANKS-1:0] page_expired;
-
-  generate
-    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_page
-      localparam [BANK_W-1:0] BANK_ID = gb;
-      wire [PAGE_W-1:0] count = page_count_reg[gb*PAGE_W+:PAGE_W];
-      wire reload = ~bank_open[gb] | hit_any[gb] | (cas_valid_reg & (cas_bank_reg == BANK_ID));
-
-      assign page_expired[gb] = (count == {PAGE_W{1'b0}});
-
-      always @(posedge clk) begin
-        if (!rst_n) page_count_reg[gb*PAGE_W+:PAGE_W] <= {PAGE_W{1'b0}};
-        else if (reload) page_count_reg[gb*PAGE_W+:PAGE_W] <= cfg_page_timeout;
-        else if (!page_expired[gb])
-          page_count_reg[gb*PAGE_W+:PAGE_W] <= count - {{(PAGE_W - 1) {1'b0}}, 1'b1};
-      end
-    end
-  endgenerate
+  scd_sched_bank_ok #(
+      .RANKS          (RANKS),
+      .BANKS_PER_GROUP(BANKS_PER_GROUP),
+      .BANKS          (BANKS),
+      .BANK_W         (BANK_W),
+      .PAGE_W         (PAGE_W)
+  ) u_bank_ok (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .page_timeout   (cfg_page_timeout),
+      .slot_valid     (slot_valid),
+      .slot_cmd       (slot_cmd),
+      .slot_rank      (slot_rank),
+      .slot_bg        (slot_bg),
+      .slot_ba        (slot_ba),
+      .rank_hold      (rank_hold),
+      .bank_open      (bank_open),
+      .bank_rd_ok     (bank_rd_ok),
+      .bank_wr_ok     (bank_wr_ok),
+      .bank_act_ok    (bank_act_ok),
+      .bank_pre_ok    (bank_pre_ok),
+      .hit_any        (hit_any),
+      .reserved       (reserved_reg),
+      .cas_valid      (cas_valid_reg),
+      .cas_bank       (cas_bank_reg),
+      .cas_ap_bank    (cas_ap_bank_reg),
+      .cas_fire       (cas_fire),
+      .act_valid      (act_valid_reg),
+      .act_bank       (act_bank_reg),
+      .act_fire       (act_fire),
+      .pre_valid      (pre_shown),
+      .pre_bank       (pre_shown_bank),
+      .pre_fire       (pre_fire),
+      .bank_clear     (bank_clear),
+      .cas_rd_bank_ok (cas_rd_bank_ok),
+      .cas_wr_bank_ok (cas_wr_bank_ok),
+      .act_bank_ok    (act_bank_ok),
+      .pre_bank_base  (pre_bank_base),
+      .reserve_expired(reserve_expired),
+      .page_expired   (page_expired)
+  );
 
   // ==========================================================================
   // Bus direction
   // ==========================================================================
-  // Writes take the bus at the high watermark (a drain, left at the low
-  // watermark) or while no read is ready and a write is. Ages are compared
-  // only inside a direction. A late entry of the other direction turns the
-  // bus once the current direction has placed MIN_RUN column commands, and
-  // a direction that holds late entries keeps the bus for MIN_RUN column
-  // commands after a turn. Late entries of both directions then alternate
-  // in runs instead of turning the bus for every entry that ages.
-  //
-  // A drain ends early in its last TAIL_LINES writes when no write had an
-  // activate candidate or an open row in the previous clock and reads are
-  // waiting, so that the activate slots go to reads instead of waiting for
-  // the busy banks of the last few writes.
-  //
-  // The bus also turns when the current direction has placed no column
-  // command for STALL_LIMIT clocks and the other one has work, because a
-  // late hit of one direction can hold the bank that a late miss of the
-  // other needs.
-  localparam STALL_W = 5;
-  localparam [STALL_W-1:0] STALL_LIMIT = 5'd16;
-  localparam RUN_W = 4;
-  localparam [RUN_W-1:0] MIN_RUN = 4'd8;
-  localparam [7:0] TAIL_LINES = 8'd4;
+  wire       tail_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // shown in the unit testbench trace
+  wire       drain_reg;
+  wire [4:0] stall_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg drain_reg;
-  reg tail_reg;
-  reg write_stuck_reg;
-  reg [STALL_W-1:0] stall_reg;
-  reg [RUN_W-1:0] run_reg;
-  wire [WR_COUNT_W+7:0] write_count = {8'd0, wq_pending_count};
-  wire write_high = (cfg_wr_high != 8'd0) & (write_count >= {{WR_COUNT_W{1'b0}}, cfg_wr_high});
-  wire write_low = (write_count <= {{WR_COUNT_W{1'b0}}, cfg_wr_low});
-  wire write_tail = (write_count <= {{WR_COUNT_W{1'b0}}, cfg_wr_low} +
-                     {{WR_COUNT_W{1'b0}}, TAIL_LINES});
-  wire stalled = (stall_reg >= STALL_LIMIT);
-  wire run_done = (run_reg == MIN_RUN);
-
-  // A late merge read counts as a late read, so a stream of full writes
-  // cannot keep the bus from it.
-  wire read_late_any = rq_late_any | wq_rmw_late_any;
-  wire hold_read = ~run_done & read_late_any;
-  wire hold_write = ~run_done & wq_write_late_any;
-  wire drain_stuck = drain_reg & write_tail & write_stuck_reg & rq_dram_any;
-
-  wire to_write = wq_write_any & (stalled | (wq_write_late_any & run_done) | (~hold_read &
-      (write_high | (~rq_ready_any & wq_write_ready_any))));
-  wire to_read = ~wq_write_any | (stalled & (rq_dram_any | wq_rmw_any)) |
-      (read_late_any & run_done) | drain_stuck |
-      (~hold_write & (drain_reg ? write_low : (rq_ready_any & (~wq_write_ready_any | write_low))));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_mode_reg  <= 1'b0;
-      drain_reg       <= 1'b0;
-      write_any_reg   <= 1'b0;
-      stall_reg       <= {STALL_W{1'b0}};
-      run_reg         <= {RUN_W{1'b0}};
-      tail_reg        <= 1'b0;
-      write_stuck_reg <= 1'b0;
-    end else begin
-      write_any_reg <= wq_write_any;
-      if (!write_mode_reg) begin
-        if (to_write) begin
-          write_mode_reg <= 1'b1;
-          drain_reg      <= write_high;
-        end
-      end else if (to_read) begin
-        write_mode_reg <= 1'b0;
-        drain_reg      <= 1'b0;
-      end else if (write_high) begin
-        drain_reg <= 1'b1;
-      end
-      tail_reg        <= write_mode_reg & drain_reg & write_tail & ~to_read;
-      write_stuck_reg <= ~wq_act_found & ~wq_write_ready_any;
-      if (cas_fire || (write_mode_reg ? to_read : to_write)) stall_reg <= {STALL_W{1'b0}};
-      else if (!stalled) stall_reg <= stall_reg + {{(STALL_W - 1) {1'b0}}, 1'b1};
-      if (write_mode_reg ? to_read : to_write) run_reg <= {RUN_W{1'b0}};
-      else if (cas_fire && !run_done) run_reg <= run_reg + {{(RUN_W - 1) {1'b0}}, 1'b1};
-    end
-  end
-
-  // ==========================================================================
-  // Forward wait: hold back one write column command
-  // ==========================================================================
-  reg [7:0] fwd_wait_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || !fwd_valid_reg || fwd_ready) begin
-      fwd_wait_reg <= 8'd0;
-      fwd_hold_reg <= 1'b0;
-    end else if (fwd_wait_reg >= cfg_fwd_wait) begin
-      fwd_wait_reg <= 8'd0;
-      fwd_hold_reg <= 1'b1;
-    end else begin
-      fwd_wait_reg <= fwd_wait_reg + 8'd1;
-      fwd_hold_reg <= 1'b0;
-    end
-  end
+  scd_sched_bus #(
+      .COUNT_W(WR_COUNT_W),
+      .STALL_W(5)
+  ) u_bus (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .wr_high           (cfg_wr_high),
+      .wr_low            (cfg_wr_low),
+      .write_count       (wq_pending_count),
+      .rq_ready_any      (rq_ready_any),
+      .rq_dram_any       (rq_dram_any),
+      .rq_late_any       (rq_late_any),
+      .wq_write_ready_any(wq_write_ready_any),
+      .wq_write_any      (wq_write_any),
+      .wq_write_late_any (wq_write_late_any),
+      .wq_rmw_any        (wq_rmw_any),
+      .wq_rmw_late_any   (wq_rmw_late_any),
+      .wq_act_found      (wq_act_found),
+      .cas_fire          (cas_fire),
+      .write_mode_reg    (write_mode_reg),
+      .write_any_reg     (write_any_reg),
+      .drain_reg         (drain_reg),
+      .tail_reg          (tail_reg),
+      .stall_reg         (stall_reg)
+  );
 
   // ==========================================================================
   // Merge credits and merge hold
   // ==========================================================================
-  // Read-modify-write and scrub reads are counted from column accept to
-  // rmw_done, and at most MERGE_LIMIT are out, so the data path's merge
-  // queue of eight lines cannot overflow. The merge needs a buffer read in
-  // a clock with no WR on the slot bus and a buffer write in a clock with no
-  // new line, and both of those win. When a merge is owed and none has
-  // completed for MERGE_WAIT clocks, write column commands and write inserts
-  // are held back for up to MERGE_HOLD clocks so that it can finish.
-  localparam [MERGE_W-1:0] MERGE_LIMIT = 3'd4;
-  localparam WAIT_W = 6;
-  localparam [WAIT_W-1:0] MERGE_WAIT = 6'd32;
-  localparam [WAIT_W-1:0] MERGE_HOLD = 6'd8;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [MERGE_W-1:0] merge_count_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [MERGE_W-1:0] merge_count_reg;
-  reg  [ WAIT_W-1:0] merge_wait_reg;
-
-  wire               merge_issue = cas_fire & cas_queue_reg & ~cas_write_reg;
-  wire               merge_shown = cas_valid_reg & cas_queue_reg & ~cas_write_reg;
-  wire [  MERGE_W:0] merge_used = {1'b0, merge_count_reg} + {{MERGE_W{1'b0}}, merge_shown};
-  wire               merge_owed = (merge_count_reg != {MERGE_W{1'b0}});
-  wire [ WAIT_W-1:0] merge_phase_end = merge_hold_reg ? MERGE_HOLD - 1'b1 : MERGE_WAIT - 1'b1;
-
-  assign merge_room = (merge_used < {1'b0, MERGE_LIMIT});
-
-  always @(posedge clk) begin
-    if (!rst_n) merge_count_reg <= {MERGE_W{1'b0}};
-    else
-      merge_count_reg <= merge_count_reg + {{(MERGE_W - 1) {1'b0}}, merge_issue} -
-          {{(MERGE_W - 1) {1'b0}}, rmw_done_valid} - wq_merge_back;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || !merge_owed || rmw_done_valid) begin
-      merge_wait_reg <= {WAIT_W{1'b0}};
-      merge_hold_reg <= 1'b0;
-    end else if (merge_wait_reg == merge_phase_end) begin
-      merge_wait_reg <= {WAIT_W{1'b0}};
-      merge_hold_reg <= ~merge_hold_reg;
-    end else begin
-      merge_wait_reg <= merge_wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
-    end
-  end
+  scd_sched_merge #(
+      .MERGE_W(MERGE_W)
+  ) u_merge (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cas_valid      (cas_valid_reg),
+      .cas_queue      (cas_queue_reg),
+      .cas_write      (cas_write_reg),
+      .cas_fire       (cas_fire),
+      .rmw_done_valid (rmw_done_valid),
+      .merge_back     (wq_merge_back),
+      .merge_room     (merge_room),
+      .merge_hold_reg (merge_hold_reg),
+      .merge_count_reg(merge_count_reg)
+  );
 
   // A write insert already granted in this clock keeps wr_free_ge1, which
   // stops the arbiter's next grant as well.
@@ -933,99 +750,77 @@ module scd_sched #(
   assign wr_free_ge2 = wq_free_ge2 & ~merge_hold_reg;
 
   // ==========================================================================
-  // Column pick across queues, with the empty-queue bypass
+  // Column and activate picks across queues
   // ==========================================================================
-  // Equal levels go to the queue of the bus direction, except that late
-  // reads and late merge reads take turns.
-  reg  late_turn_reg;
-  wire cas_tie = wq_cas_found & rq_cas_found & (wq_cas_level == rq_cas_level);
-  wire late_tie = cas_tie & (wq_cas_level == 2'd3);
-  wire tie_to_wq = late_tie ? late_turn_reg : write_mode_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) late_turn_reg <= 1'b0;
-    else if (late_tie) late_turn_reg <= ~late_turn_reg;
-  end
-
-  wire cas_take_wq = wq_cas_found & (~rq_cas_found | (wq_cas_level > rq_cas_level) |
-                                     (cas_tie & tie_to_wq));
   wire bypass = rd_alloc & ~wq_match_any & ins_hit & cas_rd_bank_ok[ins_bank] &
       ~reserved_reg[ins_bank] & read_enable & ~rq_cas_found & ~wq_cas_found;
-  wire cas_next_valid = rq_cas_found | wq_cas_found | bypass;
-  wire [BANK_W-1:0] cas_next_bank = cas_take_wq ? wq_cas_bank : rq_cas_found ? rq_cas_bank : ins_bank;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cas_valid_reg <= 1'b0;
-      cas_write_reg <= 1'b0;
-      cas_queue_reg <= 1'b0;
-      cas_index_reg <= {`SCD_IDX_W{1'b0}};
-      cas_rank_reg  <= 1'b0;
-      cas_bg_reg    <= {`SCD_BG_W{1'b0}};
-      cas_ba_reg    <= {`SCD_BA_W{1'b0}};
-      cas_col_reg   <= {`SCD_COL_W{1'b0}};
-      cas_bank_reg  <= {BANK_W{1'b0}};
-      cas_ap_bank_reg <= {BANKS{1'b0}};
-    end else begin
-      cas_valid_reg <= cas_next_valid & ~pick_drop;
-      cas_bank_reg  <= cas_next_bank;
-      // The auto-precharge flags of every bank are registered beside the
-      // pick and the picked bank's flag is read after the register, so the
-      // bank summaries stay off the pick path.
-      cas_ap_bank_reg <= (rq_cas_found | wq_cas_found) ? ap_bank : (~hit_any & miss_any);
-      if (cas_take_wq) begin
-        cas_write_reg <= wq_cas_write;
-        cas_queue_reg <= 1'b1;
-        cas_index_reg <= wq_cas_index;
-        cas_rank_reg  <= wq_cas_rank;
-        cas_bg_reg    <= wq_cas_bg;
-        cas_ba_reg    <= wq_cas_ba;
-        cas_col_reg   <= wq_cas_col;
-      end else if (rq_cas_found) begin
-        cas_write_reg <= 1'b0;
-        cas_queue_reg <= 1'b0;
-        cas_index_reg <= rq_cas_index;
-        cas_rank_reg  <= rq_cas_rank;
-        cas_bg_reg    <= rq_cas_bg;
-        cas_ba_reg    <= rq_cas_ba;
-        cas_col_reg   <= rq_cas_col;
-      end else begin
-        cas_write_reg <= 1'b0;
-        cas_queue_reg <= 1'b0;
-        cas_index_reg <= rd_free_idx;
-        cas_rank_reg  <= s_ins_rank;
-        cas_bg_reg    <= s_ins_bg;
-        cas_ba_reg    <= s_ins_ba;
-        cas_col_reg   <= s_ins_col;
-      end
-    end
-  end
+  scd_sched_cand #(
+      .BANKS (BANKS),
+      .BANK_W(BANK_W)
+  ) u_cand (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pick_drop      (pick_drop),
+      .write_mode     (write_mode_reg),
+      .tail           (tail_reg),
+      .ap_bank        (ap_bank),
+      .hit_any        (hit_any),
+      .miss_any       (miss_any),
+      .rq_cas_found   (rq_cas_found),
+      .rq_cas_level   (rq_cas_level),
+      .rq_cas_index   (rq_cas_index),
+      .rq_cas_rank    (rq_cas_rank),
+      .rq_cas_bg      (rq_cas_bg),
+      .rq_cas_ba      (rq_cas_ba),
+      .rq_cas_col     (rq_cas_col),
+      .rq_cas_bank    (rq_cas_bank),
+      .rq_act_found   (rq_act_found),
+      .rq_act_rank    (rq_act_rank),
+      .rq_act_bg      (rq_act_bg),
+      .rq_act_ba      (rq_act_ba),
+      .rq_act_row     (rq_act_row),
+      .rq_act_bank    (rq_act_bank),
+      .wq_cas_found   (wq_cas_found),
+      .wq_cas_level   (wq_cas_level),
+      .wq_cas_index   (wq_cas_index),
+      .wq_cas_write   (wq_cas_write),
+      .wq_cas_rank    (wq_cas_rank),
+      .wq_cas_bg      (wq_cas_bg),
+      .wq_cas_ba      (wq_cas_ba),
+      .wq_cas_col     (wq_cas_col),
+      .wq_cas_bank    (wq_cas_bank),
+      .wq_act_found   (wq_act_found),
+      .wq_act_rank    (wq_act_rank),
+      .wq_act_bg      (wq_act_bg),
+      .wq_act_ba      (wq_act_ba),
+      .wq_act_row     (wq_act_row),
+      .wq_act_bank    (wq_act_bank),
+      .bypass         (bypass),
+      .ins_index      (rd_free_idx),
+      .ins_rank       (s_ins_rank),
+      .ins_bg         (s_ins_bg),
+      .ins_ba         (s_ins_ba),
+      .ins_col        (s_ins_col),
+      .ins_bank       (ins_bank),
+      .cas_valid_reg  (cas_valid_reg),
+      .cas_write_reg  (cas_write_reg),
+      .cas_queue_reg  (cas_queue_reg),
+      .cas_index_reg  (cas_index_reg),
+      .cas_rank_reg   (cas_rank_reg),
+      .cas_bg_reg     (cas_bg_reg),
+      .cas_ba_reg     (cas_ba_reg),
+      .cas_col_reg    (cas_col_reg),
+      .cas_bank_reg   (cas_bank_reg),
+      .cas_ap_bank_reg(cas_ap_bank_reg),
+      .act_valid_reg  (act_valid_reg),
+      .act_rank_reg   (act_rank_reg),
+      .act_bg_reg     (act_bg_reg),
+      .act_ba_reg     (act_ba_reg),
+      .act_row_reg    (act_row_reg),
+      .act_bank_reg   (act_bank_reg)
+  );
 
-  // ==========================================================================
-  // Activate pick across queues
-  // ==========================================================================
-  // The queue of the bus direction has the activate, and the other queue
-  // fills the slots it leaves. In the tail of a drain the read queue goes
-  // first, so that rows for the reads are open when the bus turns.
-  wire act_take_wq = wq_act_found & (~rq_act_found | (write_mode_reg & ~tail_reg));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      act_valid_reg <= 1'b0;
-      act_rank_reg  <= 1'b0;
-      act_bg_reg    <= {`SCD_BG_W{1'b0}};
-      act_ba_reg    <= {`SCD_BA_W{1'b0}};
-      act_row_reg   <= {`SCD_ROW_W{1'b0}};
-      act_bank_reg  <= {BANK_W{1'b0}};
-    end else begin
-      act_valid_reg <= (rq_act_found | wq_act_found) & ~pick_drop;
-      act_rank_reg  <= act_take_wq ? wq_act_rank : rq_act_rank;
-      act_bg_reg    <= act_take_wq ? wq_act_bg : rq_act_bg;
-      act_ba_reg    <= act_take_wq ? wq_act_ba : rq_act_ba;
-      act_row_reg   <= act_take_wq ? wq_act_row : rq_act_row;
-      act_bank_reg  <= act_take_wq ? wq_act_bank : rq_act_bank;
-    end
-  end
 
   // ==========================================================================
   // Precharge pick: conflicts first, then idle pages
@@ -1059,19 +854,22 @@ module scd_sched #(
   );
 
   // ==========================================================================
-  // Forward request, held until taken
+  // Forward request and forward wait
   // ==========================================================================
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fwd_valid_reg <= 1'b0;
-      fwd_rd_reg    <= {`SCD_IDX_W{1'b0}};
-      fwd_wr_reg    <= {`SCD_IDX_W{1'b0}};
-    end else if (!fwd_valid_reg || fwd_ready) begin
-      fwd_valid_reg <= rq_fwd_found;
-      fwd_rd_reg    <= rq_fwd_index;
-      fwd_wr_reg    <= rq_fwd_src;
-    end
-  end
+  scd_sched_fwd u_fwd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fwd_wait     (cfg_fwd_wait),
+      .rq_fwd_found (rq_fwd_found),
+      .rq_fwd_index (rq_fwd_index),
+      .rq_fwd_src   (rq_fwd_src),
+      .fwd_ready    (fwd_ready),
+      .fwd_valid_reg(fwd_valid_reg),
+      .fwd_rd_reg   (fwd_rd_reg),
+      .fwd_wr_reg   (fwd_wr_reg),
+      .fwd_hold_reg (fwd_hold_reg)
+  );
+
 
   // ==========================================================================
   // Failed reads, read queue first

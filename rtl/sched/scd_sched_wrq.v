@@ -140,10 +140,10 @@ module scd_sched_wrq #(
     output wire                  rmw_late_any,
     output wire                  live_any,
     output wire [     RANKS-1:0] rank_pending,
-    output reg  [   COUNT_W-1:0] pending_count,
-    output reg                   free_ge1,
-    output reg                   free_ge2,
-    output reg  [`SCD_IDX_W-1:0] free_index
+    output wire [   COUNT_W-1:0] pending_count,
+    output wire                  free_ge1,
+    output wire                  free_ge2,
+    output wire [`SCD_IDX_W-1:0] free_index
 );
 
   // ==========================================================================
@@ -525,77 +525,8 @@ module scd_sched_wrq #(
   end
 
   // ==========================================================================
-  // Bank summaries
+  // Bank summaries, counts, failed merge reads and free pick
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */  // counts matter only for hits
-  wire [BANKS-1:0] miss_two;
-  wire [BANKS-1:0] late_miss_two;
-  wire [BANKS-1:0] late_hit_two;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  scd_sched_bank_sum #(
-      .ENTRIES(ENTRIES),
-      .BANKS  (BANKS),
-      .BANK_W (BANK_W)
-  ) u_sum_hit (
-      .flag(hit_pending),
-      .bank(bank_flat),
-      .any (bank_hit),
-      .two (bank_hit2)
-  );
-
-  scd_sched_bank_sum #(
-      .ENTRIES(ENTRIES),
-      .BANKS  (BANKS),
-      .BANK_W (BANK_W)
-  ) u_sum_miss (
-      .flag(miss_pending),
-      .bank(bank_flat),
-      .any (bank_miss),
-      .two (miss_two)
-  );
-
-  scd_sched_bank_sum #(
-      .ENTRIES(ENTRIES),
-      .BANKS  (BANKS),
-      .BANK_W (BANK_W)
-  ) u_sum_late_miss (
-      .flag(reserving),
-      .bank(bank_flat),
-      .any (bank_late_miss),
-      .two (late_miss_two)
-  );
-
-  scd_sched_bank_sum #(
-      .ENTRIES(ENTRIES),
-      .BANKS  (BANKS),
-      .BANK_W (BANK_W)
-  ) u_sum_late_hit (
-      .flag(late & hit_now),
-      .bank(bank_flat),
-      .any (bank_late_hit),
-      .two (late_hit_two)
-  );
-
-  // ==========================================================================
-  // Status
-  // ==========================================================================
-  assign write_ready_any = |(write_ok & hit_now);
-  assign write_any       = |write_ok;
-  assign write_late_any  = |(write_ok & late);
-  assign rmw_any         = |rmw_ok;
-  assign rmw_late_any    = |(rmw_ok & late);
-  assign live_any        = |live;
-
-  genvar gr;
-  generate
-    for (gr = 0; gr < RANKS; gr = gr + 1) begin : g_rank
-      localparam RANK_ID = gr;
-      assign rank_pending[gr] = |(waiting & ((RANK_ID == 1) ? rank_flat : ~rank_flat));
-    end
-  endgenerate
-
-  // entries still owing a write: insert adds, write issue and scrub drop remove
   wire [ENTRIES-1:0] cas_issue_one_hot;
   wire               write_issue = cas_issue & |(cas_issue_one_hot & full & ~done_state);
   wire               merge_drop = merge_valid & ~merge_keep;
@@ -607,77 +538,53 @@ module scd_sched_wrq #(
     end
   endgenerate
 
-  wire [COUNT_W-1:0] write_back_count;
-
-  scd_sched_count #(
-      .WIDTH  (ENTRIES),
-      .COUNT_W(COUNT_W)
-  ) u_write_back (
-      .flag (write_back),
-      .count(write_back_count)
+  scd_sched_wrq_sum #(
+      .RANKS  (RANKS),
+      .ENTRIES(ENTRIES),
+      .BANKS  (BANKS),
+      .BANK_W (BANK_W),
+      .COUNT_W(COUNT_W),
+      .MERGE_W(MERGE_W)
+  ) u_sum (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bank_flat      (bank_flat),
+      .rank_flat      (rank_flat),
+      .live           (live),
+      .waiting        (waiting),
+      .write_ok       (write_ok),
+      .rmw_ok         (rmw_ok),
+      .late           (late),
+      .hit_now        (hit_now),
+      .hit_pending    (hit_pending),
+      .miss_pending   (miss_pending),
+      .reserving      (reserving),
+      .free_next      (free_next),
+      .read_back      (read_back),
+      .write_back     (write_back),
+      .report         (report),
+      .ins_valid      (ins_valid),
+      .write_issue    (write_issue),
+      .merge_drop     (merge_drop),
+      .bank_hit       (bank_hit),
+      .bank_hit2      (bank_hit2),
+      .bank_miss      (bank_miss),
+      .bank_late_miss (bank_late_miss),
+      .bank_late_hit  (bank_late_hit),
+      .write_ready_any(write_ready_any),
+      .write_any      (write_any),
+      .write_late_any (write_late_any),
+      .rmw_any        (rmw_any),
+      .rmw_late_any   (rmw_late_any),
+      .live_any       (live_any),
+      .rank_pending   (rank_pending),
+      .pending_count  (pending_count),
+      .merge_back     (merge_back),
+      .fail_any       (fail_any),
+      .fail_index     (fail_index),
+      .free_ge1       (free_ge1),
+      .free_ge2       (free_ge2),
+      .free_index     (free_index)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) pending_count <= {COUNT_W{1'b0}};
-    else
-      pending_count <= pending_count + {{(COUNT_W - 1) {1'b0}}, ins_valid} -
-          {{(COUNT_W - 1) {1'b0}}, write_issue} - {{(COUNT_W - 1) {1'b0}}, merge_drop} +
-          write_back_count;
-  end
-
-  // Merge reads rolled back; at most the merge limit is ever outstanding
-  scd_sched_count #(
-      .WIDTH  (ENTRIES),
-      .COUNT_W(MERGE_W)
-  ) u_merge_back (
-      .flag (read_back),
-      .count(merge_back)
-  );
-
-  // ==========================================================================
-  // Failed merge reads, one reported per clock
-  // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire fail_two;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  scd_sched_first #(
-      .WIDTH  (ENTRIES),
-      .INDEX_W(`SCD_IDX_W)
-  ) u_fail (
-      .flag (report),
-      .any  (fail_any),
-      .two  (fail_two),
-      .index(fail_index)
-  );
-
-  // ==========================================================================
-  // Free entry, registered for the arbiter
-  // ==========================================================================
-  wire                  free_any;
-  wire                  free_two;
-  wire [`SCD_IDX_W-1:0] free_first;
-
-  scd_sched_first #(
-      .WIDTH  (ENTRIES),
-      .INDEX_W(`SCD_IDX_W)
-  ) u_free (
-      .flag (free_next),
-      .any  (free_any),
-      .two  (free_two),
-      .index(free_first)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_ge1   <= 1'b0;
-      free_ge2   <= 1'b0;
-      free_index <= {`SCD_IDX_W{1'b0}};
-    end else begin
-      free_ge1   <= free_any;
-      free_ge2   <= free_two;
-      free_index <= free_first;
-    end
-  end
 
 endmodule

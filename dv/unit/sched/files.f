@@ -7,7 +7,13 @@ rtl/sched/scd_sched_pre_pick.v
 rtl/sched/scd_sched_bank_sum.v
 rtl/sched/scd_sched_count.v
 rtl/sched/scd_sched_rdq.v
+rtl/sched/scd_sched_wrq_sum.v
 rtl/sched/scd_sched_wrq.v
+rtl/sched/scd_sched_bank_ok.v
+rtl/sched/scd_sched_bus.v
+rtl/sched/scd_sched_merge.v
+rtl/sched/scd_sched_cand.v
+rtl/sched/scd_sched_fwd.v
 rtl/sched/scd_sched.v
 dv/sva/scd_sched_checker.sv
 dv/unit/sched/sched_env.sv

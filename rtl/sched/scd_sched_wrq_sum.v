@@ -1,0 +1,208 @@
+// ============================================================================
+// scd_sched_wrq_sum.v : write queue summaries, counts and free pick
+// ============================================================================
+`include "scd_defs.vh"
+
+module scd_sched_wrq_sum #(
+    parameter RANKS   = 2,
+    parameter ENTRIES = 48,
+    parameter BANKS   = 32,
+    parameter BANK_W  = 5,
+    parameter COUNT_W = $clog2(ENTRIES + 1),
+    parameter MERGE_W = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // entry flags
+    input wire [ENTRIES*BANK_W-1:0] bank_flat,
+    input wire [       ENTRIES-1:0] rank_flat,
+    input wire [       ENTRIES-1:0] live,
+    input wire [       ENTRIES-1:0] waiting,
+    input wire [       ENTRIES-1:0] write_ok,
+    input wire [       ENTRIES-1:0] rmw_ok,
+    input wire [       ENTRIES-1:0] late,
+    input wire [       ENTRIES-1:0] hit_now,
+    input wire [       ENTRIES-1:0] hit_pending,
+    input wire [       ENTRIES-1:0] miss_pending,
+    input wire [       ENTRIES-1:0] reserving,
+    input wire [       ENTRIES-1:0] free_next,
+    input wire [       ENTRIES-1:0] read_back,
+    input wire [       ENTRIES-1:0] write_back,
+    input wire [       ENTRIES-1:0] report,
+
+    // count events
+    input wire ins_valid,
+    input wire write_issue,
+    input wire merge_drop,
+
+    // bank summaries
+    output wire [BANKS-1:0] bank_hit,
+    output wire [BANKS-1:0] bank_hit2,
+    output wire [BANKS-1:0] bank_miss,
+    output wire [BANKS-1:0] bank_late_miss,
+    output wire [BANKS-1:0] bank_late_hit,
+
+    // status
+    output wire                  write_ready_any,
+    output wire                  write_any,
+    output wire                  write_late_any,
+    output wire                  rmw_any,
+    output wire                  rmw_late_any,
+    output wire                  live_any,
+    output wire [     RANKS-1:0] rank_pending,
+    output reg  [   COUNT_W-1:0] pending_count,
+    output wire [   MERGE_W-1:0] merge_back,
+    output wire                  fail_any,
+    output wire [`SCD_IDX_W-1:0] fail_index,
+    output reg                   free_ge1,
+    output reg                   free_ge2,
+    output reg  [`SCD_IDX_W-1:0] free_index
+);
+
+  // ==========================================================================
+  // Bank summaries
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */  // counts matter only for hits
+  wire [BANKS-1:0] miss_two;
+  wire [BANKS-1:0] late_miss_two;
+  wire [BANKS-1:0] late_hit_two;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  scd_sched_bank_sum #(
+      .ENTRIES(ENTRIES),
+      .BANKS  (BANKS),
+      .BANK_W (BANK_W)
+  ) u_sum_hit (
+      .flag(hit_pending),
+      .bank(bank_flat),
+      .any (bank_hit),
+      .two (bank_hit2)
+  );
+
+  scd_sched_bank_sum #(
+      .ENTRIES(ENTRIES),
+      .BANKS  (BANKS),
+      .BANK_W (BANK_W)
+  ) u_sum_miss (
+      .flag(miss_pending),
+      .bank(bank_flat),
+      .any (bank_miss),
+      .two (miss_two)
+  );
+
+  scd_sched_bank_sum #(
+      .ENTRIES(ENTRIES),
+      .BANKS  (BANKS),
+      .BANK_W (BANK_W)
+  ) u_sum_late_miss (
+      .flag(reserving),
+      .bank(bank_flat),
+      .any (bank_late_miss),
+      .two (late_miss_two)
+  );
+
+  scd_sched_bank_sum #(
+      .ENTRIES(ENTRIES),
+      .BANKS  (BANKS),
+      .BANK_W (BANK_W)
+  ) u_sum_late_hit (
+      .flag(late & hit_now),
+      .bank(bank_flat),
+      .any (bank_late_hit),
+      .two (late_hit_two)
+  );
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  assign write_ready_any = |(write_ok & hit_now);
+  assign write_any       = |write_ok;
+  assign write_late_any  = |(write_ok & late);
+  assign rmw_any         = |rmw_ok;
+  assign rmw_late_any    = |(rmw_ok & late);
+  assign live_any        = |live;
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < RANKS; gr = gr + 1) begin : g_rank
+      localparam RANK_ID = gr;
+      assign rank_pending[gr] = |(waiting & ((RANK_ID == 1) ? rank_flat : ~rank_flat));
+    end
+  endgenerate
+
+  // entries still owing a write: insert adds, write issue and scrub drop remove
+  wire [COUNT_W-1:0] write_back_count;
+
+  scd_sched_count #(
+      .WIDTH  (ENTRIES),
+      .COUNT_W(COUNT_W)
+  ) u_write_back (
+      .flag (write_back),
+      .count(write_back_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) pending_count <= {COUNT_W{1'b0}};
+    else
+      pending_count <= pending_count + {{(COUNT_W - 1) {1'b0}}, ins_valid} -
+          {{(COUNT_W - 1) {1'b0}}, write_issue} - {{(COUNT_W - 1) {1'b0}}, merge_drop} +
+          write_back_count;
+  end
+
+  // Merge reads rolled back; at most the merge limit is ever outstanding
+  scd_sched_count #(
+      .WIDTH  (ENTRIES),
+      .COUNT_W(MERGE_W)
+  ) u_merge_back (
+      .flag (read_back),
+      .count(merge_back)
+  );
+
+  // ==========================================================================
+  // Failed merge reads, one reported per clock
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fail_two;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  scd_sched_first #(
+      .WIDTH  (ENTRIES),
+      .INDEX_W(`SCD_IDX_W)
+  ) u_fail (
+      .flag (report),
+      .any  (fail_any),
+      .two  (fail_two),
+      .index(fail_index)
+  );
+
+  // ==========================================================================
+  // Free entry, registered for the arbiter
+  // ==========================================================================
+  wire                  free_any;
+  wire                  free_two;
+  wire [`SCD_IDX_W-1:0] free_first;
+
+  scd_sched_first #(
+      .WIDTH  (ENTRIES),
+      .INDEX_W(`SCD_IDX_W)
+  ) u_free (
+      .flag (free_next),
+      .any  (free_any),
+      .two  (free_two),
+      .index(free_first)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_ge1   <= 1'b0;
+      free_ge2   <= 1'b0;
+      free_index <= {`SCD_IDX_W{1'b0}};
+    end else begin
+      free_ge1   <= free_any;
+      free_ge2   <= free_two;
+      free_index <= free_first;
+    end
+  end
+
+endmodule
