@@ -448,3 +448,46 @@ the constraints. ``scd_datapath`` stays above 40,000 cells with 16 read and
 queue, 38,660 cells) and the read-modify-write line queue (20,063 cells)
 remain large, and it would also be run unit by unit. The reduced synthesis
 of ``scd_sched`` has not been run.
+
+9 Scheduler Modules
+===================
+
+The scheduler ``scd_sched`` holds the read and write queues (``u_rdq`` and
+``u_wrq``), the candidate outputs, the bank summaries over both queues, the
+age tick, the failed read report and the queue state outputs. Its other
+sections are placed in modules of their own, connected by name, with the
+same registers, reset values and cycle timing as before the split. The
+registers that the bound checkers and the unit testbench read
+(``write_mode_reg``, ``drain_reg``, ``stall_reg``, ``merge_hold_reg``,
+``merge_count_reg``, ``reserved_reg``) keep their names in ``scd_sched``.
+
+The table below lists the modules of the scheduler.
+
+=========================  ====================================================
+Module                     Content
+=========================  ====================================================
+``scd_sched``              Queues, candidate outputs, bank summaries, age tick,
+                           failed reads and queue state
+``scd_sched_bank_ok``      Row state events, per-bank permissions, reservation
+                           count and page timeout
+``scd_sched_bus``          Bus direction, watermarks, run and stall counts
+``scd_sched_merge``        Merge read credits and merge hold
+``scd_sched_cand``         Column and activate picks across the queues, with
+                           the empty-queue bypass
+``scd_sched_pre_pick``     Precharge pick across the queues (section 1)
+``scd_sched_fwd``          Forward request and forward wait
+``scd_sched_rdq``          Read queue entries and pickers
+``scd_sched_wrq``          Write queue entries, ordering and pickers
+``scd_sched_wrq_sum``      Write queue bank summaries, status, watermark count,
+                           failed merge reads and free entry
+``scd_sched_queue_pick``   Column, activate and precharge pickers of a queue
+``scd_sched_pick``         Four-level oldest or youngest picker
+``scd_sched_age``          Age matrix of a queue
+``scd_sched_first``        Lowest set bit, any and two-or-more
+``scd_sched_bank_sum``     Per-bank any and two-or-more of entry flags
+``scd_sched_count``        Population count
+=========================  ====================================================
+
+``scd_sched`` is still above the 600-line guideline, because the two queue
+instances and their connections must stay in it for the hierarchical names
+of the checkers.
