@@ -182,7 +182,7 @@ module scd_sched #(
   end
 
   // ==========================================================================
-  // Candidate registers
+  // Candidate outputs
   // ==========================================================================
   wire                  cas_valid_reg;
   wire                  cas_write_reg;
@@ -263,6 +263,7 @@ module scd_sched #(
   // pending, so they are dropped to keep the age order.
   wire pick_drop = rb_valid;
 
+  // per-bank results of u_bank_ok
   wire [BANKS-1:0] bank_clear;
   wire [BANKS-1:0] reserve_expired;
   wire [BANKS-1:0] page_expired;
