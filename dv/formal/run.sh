@@ -7,7 +7,7 @@
 # ones and run only with FORMAL_FULL=1, and then alone.
 set -uo pipefail
 cd "$(dirname "$0")"
-out=$(realpath -m "../../${BUILD:-build}/formal")
+case ${BUILD:-build} in /*) out=$BUILD/formal ;; *) out=$(realpath -m "../../${BUILD:-build}/formal") ;; esac
 mkdir -p "$out"
 command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
 
