@@ -72,6 +72,9 @@ deliberate one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL
 and runs its unit test. `make formal` runs the SymbiYosys proofs of
 `dv/formal`.
 
+`make sweep` runs the random-traffic firmware sweep (`target_random_sweep`)
+and `make soak` the mixed-fault soak over `SOAK_SEEDS`, both outside CI.
+
 `make synth` runs the OpenROAD flow's synthesis on ASAP7 with the RAM
 wrappers mapped to the PDK's register file macros and times the netlist at
 both corners; `SYNTH_TOP=<unit>` synthesizes one unit. `make pnr` places
@@ -109,14 +112,25 @@ cover points of the test plan hit. `make mutants` kills 41 of the 45
 deliberate test bugs of the mutant table, and the Yosys equivalence passes
 prove the other 4 equivalent.
 
-`make formal` proves, each bounded at the depth given, at one rank and two
-banks per group: that the bank unit places no command that breaks a timing
-rule (10 clocks, two timing profiles); that the scheduler, with four read
-and four write entries, picks every entry exactly once and keeps the order
-of requests to one line (14 clocks) and serves an entry within its age
-bound (38 clocks); and that an AXI port answers every burst once, in
-request order per ID (8 clocks). Each rule is also bound in the unit and
-top-level simulations. The alert replay property has no proof.
+`make formal` runs ten proof tasks, each bounded at the depth given, at
+two banks per group and four read and four write entries:
+
+| Property | Design | Depth | Tasks |
+|---|---|---|---|
+| No command on the DFI bus breaks a programmed timing, rank gaps and CKE timings included | `scd_bank` with `scd_dfi`, two ranks, two fixed timing profiles | 9 clocks | `dfi_timing` profile0, profile1 |
+| Every entry is issued once between rollbacks and retires once, same-line order holds, forwards come from the youngest older write, under free rollback, freeze, read hold and rank hold | `scd_sched`, one rank | 14 clocks, ECC off and on | `sched_order` order, order_ecc |
+| Every entry issues within its age bound, with holds and rollbacks | `scd_sched`, one rank | 38 clocks | `sched_order` age |
+| R and B in request order per ID, with reads and writes of one ID in flight together | `scd_axi_port` | 8 clocks | `axi_order` port |
+| After an alert, every write of the window lands once and in order and no stale read is delivered, against an abstract device with one tracked line | `scd_sched` with `scd_err_alert`, `scd_err_hist`, `scd_err_seq` | 21 clocks, up to three requests | `alert_replay` replay |
+
+Each task has a cover task that shows the depth reaches its cases. The
+longer `full_*` tasks (free timing values, larger depths, all lines of the
+replay proof) run by `make formal-full`, which has not yet completed a run.
+`make formal-bugs` applies each deliberate test bug of
+`dv/formal/bugs.tsv` to a copy of the RTL and expects its proof to fail;
+`doc/verification.rst`, section 6, gives which of them have been run and
+where they fail. The rules of every proof are also bound as concurrent SVA
+in the unit and top-level simulations.
 
 `make synth` at full size (two ranks, 64 read and 48 write entries) on
 ASAP7 at 2,500 ps, before placement, gives 808,805 standard cells and 57
