@@ -512,7 +512,8 @@ got PDA mode back, with the PDA_MASK it was sent with. The error unit takes
 that mask from ``init_pda_mask`` when the MRS is shown on the slot bus.
 
 The initialization unit queues the requests and runs each as a software
-MRS of its own (rank held, PREA unless the rank is in MPR mode, MRS, tMOD),
+MRS of its own (rank held, PREA unless the rank is in MPR or write
+leveling mode, MRS, tMOD),
 ahead of a software request still pending and in the order received. An
 entry leaves the queue when its MRS is placed. A recovery hands over at
 most one entry per rank and mode register and one PDA write, and the

@@ -465,14 +465,14 @@ module tb_err;
   endfunction
 
   // ==========================================================================
-  // No PDA command from recovery
+  // PDA tag from recovery on MRS only
   // ==========================================================================
-  // A recovery restores mode registers from the active copies for whole
-  // ranks and never sends a software PDA write again, so no maintenance
-  // command of the error unit carries the PDA tag.
+  // The MR3 restore of a rank in PDA mode goes to every device through PDA,
+  // so only an MRS of the error unit may carry the PDA tag.
   always @(posedge clk) begin
     for (int b = 0; b < BUILDS; b++)
-      if (rst_n && m_mnt_valid[b] && m_mnt_tag[b*TAG_W+`SCD_TAG_PDA])
+      if (rst_n && m_mnt_valid[b] && m_mnt_tag[b*TAG_W+`SCD_TAG_PDA] &&
+          m_mnt_cmd[b*CMD_W+:CMD_W] != `SCD_CMD_MRS)
         fail($sformatf("build %0d maintenance command %0d with the PDA tag", b,
                        m_mnt_cmd[b*CMD_W+:CMD_W]));
   end
