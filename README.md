@@ -93,10 +93,10 @@ unless the row says otherwise.
 | Target | Required | Measured | Test |
 |---|---|---|---|
 | Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 93.9 % over a 20,000-clock window in steady state, in which 7 REF were issued and 6 fell due; the same in the minimal build | `target_stream` |
-| Random lines, 2:1 read to write, data bus use | at least 55 % | 43.9 % (minimal build 42.8 %), a miss; 45.6 % (minimal build 45.7 %) with the best firmware settings of the sweep | `target_random`, `target_random_sweep` |
+| Random lines, 2:1 read to write, data bus use | at least 55 % | 43.8 % (minimal build 42.8 %), a miss; 45.6 % (minimal build 45.7 %) with the best firmware settings of the sweep, last run on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
 | Idle page-hit read, first R beat beyond CL | at most 12 clocks | 11.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
 | Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 100 % of 594 delays within 2 taps and 54 of 54 devices within one VREFDQ step, in both builds | `train_accuracy` |
-| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 6.3 % (47.2 % clean, 44.2 % with 9 faults); two ranks: 6.1 % (46.2 % clean, 43.4 % with 9 faults); zero mismatches in both | `alert_accept_1rank`, `alert_accept_2rank` |
+| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 8.5 % (46.3 % clean, 42.4 % with 6 faults); two ranks: 2.3 % (45.3 % clean, 44.3 % with 7 faults); zero mismatches in both | `alert_accept_1rank`, `alert_accept_2rank` |
 
 The random-traffic figure is bounded by tFAW: every random line needs its
 own activate, and four activates per tFAW allow at most 16/34 = 47.1 % of
