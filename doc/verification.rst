@@ -1206,14 +1206,11 @@ M81 enters the VREF step with MR6 A7 clear. The device stand-in of
 centres every device. ``tb_train`` now fails any MR6 with A7 clear, not
 under PDA, to a rank whose last such MR6 did not have A7 set, because the
 step enters VREFDQ training with A7 set and leaves it with A7 set and then
-clear (interface specification, training steps). M69 drives the
-maintenance tag of the error unit all ones, which ``tb_err`` did not look
-at. A recovery restores mode registers from the active copies for whole
-ranks and never sends a PDA write again, so ``tb_err`` now fails any
-maintenance command of the error unit with the PDA tag. The unmutated
-``tb_train`` and ``tb_err`` pass with these checks on seed 1, and the old
-rows M31, M32, M33, M35 and M36 are still killed by them. M81 and M69
-are killed by the new checks.
+clear (interface specification, training steps). ``tb_err`` fails any
+maintenance command of the error unit other than an MRS that carries the
+PDA tag, because only the MR3 restore of a rank in PDA mode goes through
+PDA. M69, which drove that tag all ones, left the table when the error unit
+came to drive its maintenance tag in a submodule and its line was gone.
 
 Run one row at a time with two compiler jobs, rows M31 to M46 took 9
 minutes. The scrubber row M43 takes 2.5 minutes, because its test runs for
