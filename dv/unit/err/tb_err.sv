@@ -1467,6 +1467,7 @@ module tb_err;
     if (hold_rise != at) fail("read hold not raised in the fault clock");
     check_read_recovery(at, 0);
     if (seen_train != 2'b10) fail($sformatf("train_restart %b after a read fault", seen_train));
+    if (seen_drift != 2'b00) fail($sformatf("drift_restart %b with no drift read outstanding", seen_drift));
     reg_read(REG_RD_LOG, v);
     if (!v[31] || v[1:0] != `SCD_RDF_MISSING || v[4] != 1 || v[14:8] != 7'h25)
       fail($sformatf("RD_LOG %h", v));
