@@ -103,14 +103,20 @@ own activate, and four activates per tFAW allow at most 16/34 = 47.1 % of
 the bus on one rank. `doc/performance.rst` breaks the idle bus time down by
 cause and lists what the design would have to change.
 
-`make test` builds 15 unit testbenches and makes 94 runs of 62 top-level
-tests over both builds. Every unit test and 93 of the top-level runs pass; the known
-issues list the one that fails (`cover_drift_urgent`, drift starts no
-measurement at a tREFI of 2,400 CK). `make coverage` then reports 94.0 % of
-the RTL's line points and 98.2 % of its branch points, and 68 of the 69
-cover points of the test plan hit. `make mutants` kills 41 of the 45
-deliberate test bugs of the mutant table, and the Yosys equivalence passes
-prove the other 4 equivalent.
+`make test` builds 15 unit testbenches and makes 115 runs of 76 top-level
+tests over both builds. Every unit test and 111 of the top-level runs pass;
+the known issues list the four that fail: `cover_drift_urgent` (drift starts
+no measurement at a tREFI of 2,400 CK), `maint_train_pda` (a write enable
+missing at the DFI after a training restart in its PDA writes) and
+`qos_weights` in both builds (the weight-1 port gets about 20 % of the lines
+where its weight gives 6.7 %). The urgent port of `qos_urgent` waits at most
+551 clocks for a read while three ports saturate, within the 766 clocks that
+the test derives from the specification, and `soak_short` runs two ranks
+with every feature on through 24 injected faults of eight kinds with no
+mismatch. `make coverage` then reports 94.1 % of the RTL's line points and
+98.2 % of its branch points, and all 69 cover points of the test plan hit
+(measured on the tree before the scheduler was split into more files).
+@MUTANTS@
 
 `make formal` runs ten proof tasks, each bounded at the depth given, at
 two banks per group and four read and four write entries:
