@@ -410,6 +410,15 @@ on any routed layout. The run is started with:
 
    nice make pnr PNR_TOP=scd_err NUM_CORES=3
 
+A second run of ``scd_err`` with ``NUM_CORES=4``, on a machine shared with
+many simulator builds, took about 2 h 20 min from synthesis through clock
+tree synthesis and 35 minutes of global routing. After global routing the
+cells took 5,107 um2 at 41 % utilization, with a worst setup slack of
++93.2 ps at the slow corner and a worst hold slack of +49.8 ps at the fast
+corner (estimated wires). Its detailed routing reported 12,783 violations at
+30 % of the first iteration and had not finished when these results were
+collected.
+
 After clock tree synthesis 1,407 endpoints failed hold by up to 142 ps
 before repair. The endpoints that the repair reported were registers of
 ``u_regs`` (``cfg_*``), ``u_hist``, ``u_seq``, ``u_rd`` and the alert synchronizer. The repair closed them with 20 ps margin at a cost of 3.5 % of the cell area and no
