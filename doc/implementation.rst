@@ -416,8 +416,8 @@ tree synthesis and 35 minutes of global routing. After global routing the
 cells took 5,107 um2 at 41 % utilization, with a worst setup slack of
 +93.2 ps at the slow corner and a worst hold slack of +49.8 ps at the fast
 corner (estimated wires). Its detailed routing reported 12,783 violations at
-30 % of the first iteration and had not finished when these results were
-collected.
+60 % of the first iteration after 27 minutes and was stopped there, before
+it finished, to free the machine.
 
 After clock tree synthesis 1,407 endpoints failed hold by up to 142 ps
 before repair. The endpoints that the repair reported were registers of
