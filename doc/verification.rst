@@ -1161,36 +1161,41 @@ the new line number and text. ``run.sh ID...`` runs only the named rows.
 7.3 Results
 -----------
 
-The table holds 85 rows, M01 to M86 without M17. The results per unit test
-are listed in the following table. A row counts as surviving when its last
-run passed, also when a check has been added since, and as not run when it
-has not been run against the current table and testbenches.
+The table holds 83 rows, M01 to M86 without M17, M56 and M69. M56 left it
+because it does not build (a zero-width timer in the extra generate pass),
+and M69 because its line is gone. The results of one run of ``make
+mutants`` on the current table and testbenches are listed in the following
+table.
 
-==========  ====  ======  ==========  =========  =======
-Test        Rows  Killed  Equivalent  Surviving  Not run
-==========  ====  ======  ==========  =========  =======
-axi_port    7     7       0           0          0
-arb_map     4     4       0           0          0
-datapath    10    6       2           0          2
-dfi         5     4       1           0          0
-bank        12    6       3           0          3
-sched       11    5       0           0          6
-refresh_pm  3     3       0           0          0
-init        2     2       0           0          0
-regs        5     5       0           0          0
-err         8     6       1           0          1
-train       10    6       1           0          3
-drift       2     1       1           0          0
-wcrc        2     2       0           0          0
-ecc_log     2     2       0           0          0
-scrub       2     2       0           0          0
-Total       85    61      9           0          15
-==========  ====  ======  ==========  =========  =======
+==========  ====  ======  ==========  =========
+Test        Rows  Killed  Equivalent  Surviving
+==========  ====  ======  ==========  =========
+axi_port    7     7       0           0
+arb_map     4     4       0           0
+datapath    10    8       2           0
+dfi         5     4       1           0
+bank        11    8       3           0
+sched       11    10      1           0
+refresh_pm  3     3       0           0
+init        2     2       0           0
+regs        5     5       0           0
+err         7     6       1           0
+train       10    9       1           0
+drift       2     1       1           0
+wcrc        2     2       0           0
+ecc_log     2     2       0           0
+scrub       2     2       0           0
+Total       83    73      10          0
+==========  ====  ======  ==========  =========
 
-Of the 40 rows M47 to M86, 20 were killed, 5 were proved equivalent and 15
-have not been run. No row is waived. The rows not run are M53, M55 and M56
-(bank), M64 and M65 (datapath), M71 (err), M73 to M78 (sched) and M84 to
-M86 (train). M83 is killed by the cycle watchdog of ``tb_train``.
+No row is waived. The draw of seed 11 (M47 to M86) first left M69 and M81
+alive, which the checks below kill, and M71 and M77 alive after the error
+and scheduler changes. ``tb_err`` now expects no drift restart after a read
+fault with no drift read outstanding, which kills M71, and M77 is proved
+equivalent. M83 is killed by the cycle watchdog of ``tb_train``. The run
+took 42 minutes wall with four rows at a time on a shared 8-core machine,
+and 72 CPU-minutes for the builds, 20 for the runs and 7 for the
+equivalence proofs.
 
 M34 and M38 each add one pass to a loop. The pass of M34 in
 ``scd_err_hist`` only writes bits past the end of its vectors, which

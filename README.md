@@ -116,7 +116,9 @@ with every feature on through 24 injected faults of eight kinds with no
 mismatch. `make coverage` then reports 94.1 % of the RTL's line points and
 98.2 % of its branch points, and all 69 cover points of the test plan hit
 (measured on the tree before the scheduler was split into more files).
-@MUTANTS@
+`make mutants` kills 73 of the 83 deliberate test bugs of the mutant table,
+and the Yosys equivalence passes prove the other 10 equivalent; none is
+waived.
 
 `make formal` runs ten proof tasks, each bounded at the depth given, at
 two banks per group and four read and four write entries:
