@@ -7,7 +7,7 @@ JOBS    ?= $(shell nproc)
 
 export BUILD JOBS
 
-.PHONY: all lint elab test test-unit test-top sweep mutants formal formal-full formal-bugs coverage model clean
+.PHONY: all lint elab test test-unit test-top sweep soak mutants formal formal-full formal-bugs coverage model clean
 
 all: lint elab test
 
@@ -56,7 +56,6 @@ formal-bugs:
 	@bash dv/formal/bugs.sh
 
 # Mixed-fault soak of the default build, seeds from SOAK_SEEDS
-.PHONY: soak
 soak:
 	@bash dv/scripts/soak.sh
 
