@@ -791,7 +791,10 @@ intervals. It places PREA and the MPR entry (MR3 copy with A2 set), waits
 tMOD, and walks the PROBE offset of every lane from -RANGE to +RANGE. At each offset
 DRIFT_CFG1.SAMPLES MPR reads are placed, and the offset passes on a lane
 when more than half of them match DRIFT_CFG1.MPR. PROBE is then written
-back to 0, MPR mode is left with the MR3 copy, and tMOD is waited. While a
+back to 0, TRN_WAIT1.SETTLE clocks are waited from its handshake so that
+the PHY has applied it (section 4.4), MPR mode is left with the MR3 copy,
+and tMOD is waited. Every PROBE write back to 0 below is followed by the
+same settle wait before the MPR exit. While a
 measurement runs, refresh of that rank, power-down entry and self-refresh
 entry wait, and refresh runs between measurements. An urgent refresh stops
 the measurement as described below and is placed once drift has released
@@ -1139,6 +1142,21 @@ are flushed as the table below gives, and no command of any source reaches
 the devices until the restart. Refresh stops as well, so the memory content
 is lost. A read recovery that runs at the halt completes after the
 restart.
+
+A training step or a drift measurement that runs at the halt ends once the
+halt has taken over. Its waiting command is withdrawn, a tap write under
+way completes, and no MPR exit, mode exit or other command of the step or
+measurement is placed, because the restart resets the devices. The tap
+port reaches the PHY only, so training then writes the taps of the step
+back to their stored results from before the step, and drift writes PROBE
+back to 0 on every lane of its rank. The ended step raises no
+INT_STATUS.TRAIN_FAIL and changes no TRN_FAIL code, and the ended
+measurement moves no RDOFS tap. An ended training run clears
+STATUS.TRAIN_BUSY and leaves STATUS.TRAIN_DONE clear, and both units stay
+idle until the restart.
+CTRL.TRAIN_START is ignored while the channel is halted. After the restart
+boot training runs from its first step, and drift starts once training has
+finished.
 
 =================================  ==========================================
 Request                            End
