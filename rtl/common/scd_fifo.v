@@ -2,10 +2,11 @@
 // scd_fifo.v : synchronous valid/ready FIFO
 // ============================================================================
 module scd_fifo #(
-    parameter WIDTH   = 8,
-    parameter DEPTH   = 4,
-    parameter PTR_W   = $clog2(DEPTH),
-    parameter COUNT_W = $clog2(DEPTH + 1)
+    parameter WIDTH          = 8,
+    parameter DEPTH          = 4,
+    parameter WRITE_ON_READY = 0,
+    parameter PTR_W          = $clog2(DEPTH),
+    parameter COUNT_W        = $clog2(DEPTH + 1)
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -53,8 +54,13 @@ module scd_fifo #(
   end
 
   // Storage
+  // With WRITE_ON_READY the free entry at the write pointer is written in
+  // every clock with s_ready, and a push only moves the pointer, so a late
+  // s_valid drives no data enable.
+  wire mem_write = WRITE_ON_READY ? s_ready : push;
+
   always @(posedge clk) begin
-    if (push) begin
+    if (mem_write) begin
       mem_reg[wr_ptr_reg] <= s_data;
     end
   end

@@ -84,44 +84,25 @@ module scd_datapath_tag_line #(
   // ==========================================================================
   // The free entry at the write pointer is written in every clock and a push
   // only moves the pointer, so the late push decision drives no data enable.
-  localparam QUEUE_PTR_W = $clog2(LINE_DEPTH);
-  localparam QUEUE_COUNT_W = $clog2(LINE_DEPTH + 1);
+  wire [LINE_W-1:0] queue_m_data;
 
-  reg  [       LINE_W-1:0] queue_mem                                  [0:LINE_DEPTH-1];
-  reg  [  QUEUE_PTR_W-1:0] queue_wr_ptr_reg;
-  reg  [  QUEUE_PTR_W-1:0] queue_rd_ptr_reg;
-  reg  [QUEUE_COUNT_W-1:0] queue_count_reg;
-
-  wire [       LINE_W-1:0] queue_m_data = queue_mem[queue_rd_ptr_reg];
-
-  assign queue_s_ready = (queue_count_reg != LINE_DEPTH[QUEUE_COUNT_W-1:0]);
-  assign queue_m_valid = (queue_count_reg != {QUEUE_COUNT_W{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_wr_ptr_reg <= {QUEUE_PTR_W{1'b0}};
-      queue_rd_ptr_reg <= {QUEUE_PTR_W{1'b0}};
-      queue_count_reg  <= {QUEUE_COUNT_W{1'b0}};
-    end else begin
-      if (queue_write) begin
-        queue_wr_ptr_reg <= queue_wr_ptr_reg + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_rd_ptr_reg <= queue_rd_ptr_reg + 1'b1;
-      end
-      if (queue_write && !queue_pop) begin
-        queue_count_reg <= queue_count_reg + 1'b1;
-      end else if (queue_pop && !queue_write) begin
-        queue_count_reg <= queue_count_reg - 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (queue_s_ready) begin
-      queue_mem[queue_wr_ptr_reg] <= {line_dbi_n, line_data};
-    end
-  end
+  scd_fifo #(
+      .WIDTH         (LINE_W),
+      .DEPTH         (LINE_DEPTH),
+      .WRITE_ON_READY(1)
+  ) u_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(queue_write),
+      .s_ready(queue_s_ready),
+      .s_data ({line_dbi_n, line_data}),
+      .m_valid(queue_m_valid),
+      .m_ready(queue_pop),
+      .m_data (queue_m_data),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // ==========================================================================
   // Released line data
