@@ -167,10 +167,10 @@ the AXI ports runs from the read return tracking into the R stage
 (+500.2 ps). Worst hold before clock tree synthesis is +35.9 ps at the slow
 corner and +14.9 ps at the fast corner.
 
-The read release queue of ``scd_datapath_tag_line`` (16 lines of 648 bits) is
-read in the clock of its pointer and stays in flops, so the configuration
-raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to its 10,368
-bits.
+The read release queue of ``scd_datapath_tag_line`` (an ``scd_fifo`` of 16
+lines of 648 bits) is read in the clock of its pointer and stays in flops,
+so the configuration raises the flow's memory limit
+(``SYNTH_MEMORY_MAX_BITS``) to its 10,368 bits.
 
 5 Bus Direction
 ===============
@@ -261,9 +261,10 @@ selects are registers, so the words reach DBI removal and the SECDED
 decode in parallel with the walk, and only ``rel_valid`` depends on the
 walk.
 
-The line queue writes its free entry at the write pointer in every clock.
-A push only moves the pointer, so the late push decision drives no data
-enable. The queue holds 16 lines of 648 bits in flops, enough for the
+The line queue is an ``scd_fifo`` with ``WRITE_ON_READY`` set, which writes
+the free entry at the write pointer in every clock in which the queue has
+room. A push only moves the pointer, so the late push decision drives no
+data enable. The queue holds 16 lines of 648 bits in flops, enough for the
 longest parity window (15 clocks) at one read per clock. A line that ends
 in phase 3 never takes the bypass, and because only a burst that starts in
 phase 0 ends there, that choice also follows from ``count_reg``. The check
@@ -272,22 +273,26 @@ the walk and one register for the phase 3 case.
 
 A line whose next CK holds a word does not take the bypass either,
 because its run has not ended. That CK also follows from ``count_reg``, so
-the choice needs only the word valids. Every kept line that enters the
-queue while its run is open is marked in ``rec_open_reg``, and the marks of
-all held lines are cleared together in the clock in which a completed burst
-is followed by a CK without a word (``run_close``). After a burst that ends
-in phase 3 that CK is phase 0 of the next clock, which ``line_end_reg``
-carries, and no line can complete in that clock. A queued line leaves once
-its parity window has passed and its mark is clear or cleared in the same
-clock. The lines of a run therefore return in issue order, one per clock,
-from the clock in which the run's last line could return on its own, and
-an isolated line keeps the latency of section 7. The table below lists the
-registers of the run hold.
+the choice needs only the word valids. Lines enter the queue and leave it
+in record order, so the held lines of the open run are those from the
+record pointer ``open_ptr_reg`` on. In the clock in which a completed burst
+is followed by a CK without a word (``run_close``), the pointer moves to
+the first record not yet walked, which closes all held lines together.
+After a burst that ends in phase 3 that CK is phase 0 of the next clock,
+which ``line_end_reg`` carries, and no line can complete in that clock. A
+record dropped at the pointer moves it by one, so the pointer stays between
+the release and walk pointers, and the oldest record is held when the two
+are equal. A queued line leaves once its parity window has passed and its
+run is closed or closes in the same clock. The lines of a run therefore
+return in issue order, one per clock, from the clock in which the run's
+last line could return on its own, and an isolated line keeps the latency
+of section 7. The table below lists the registers of the run hold.
 
 ==================  ===========  ==============================================
 Register            Width        Contents
 ==================  ===========  ==============================================
-``rec_open_reg``    TAG_DEPTH    Queued line whose run has not ended
+``open_ptr_reg``    6            First record of the open run, a record
+                                 pointer with its wrap bit
 ``run_open_reg``    1            The current run holds a kept line
 ``line_end_reg``    1            A burst of such a run ended in phase 3 of the
                                  previous clock
@@ -307,8 +312,9 @@ The bank unit places at most ``SCD_RD_RUN`` (12) reads in one run, so the
 full all the same is not written, and its read is reported as LATE in the
 next clock, like a read that finds all 32 records in use. That fault
 discards every outstanding read, so no held line is delivered unchecked.
-The bound checker asserts that the queue never overflows and that no line
-leaves before the close of its run.
+The bound checker asserts that the queue never overflows, that no line
+leaves before the close of its run and that ``open_ptr_reg`` stays between
+the release and walk pointers.
 
 The walk carries a flag beside the burst count that the burst started after
 its first CK. The equality compares with the first CK of both records are

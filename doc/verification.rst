@@ -1561,6 +1561,11 @@ scrub       2     2       0           0
 Total       97    87      10          0
 ==========  ====  ======  ==========  =========
 
+M91 was drawn on the count decrement of the release queue in
+``scd_datapath_tag_line.v``. That queue is now an ``scd_fifo``, so the row
+follows the same decrement into ``scd_fifo.v`` and keeps the data path
+test.
+
 M101 does not build for the same reason as M56. It was the only candidate
 line of ``scd_bank_timer_array.v``, which therefore has no row. M97 delays
 the forward wait hold of ``scd_sched_fwd`` by one clock. It survived and

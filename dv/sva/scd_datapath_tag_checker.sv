@@ -37,7 +37,10 @@ module scd_datapath_tag_checker #(
     input logic                         late_end_reg,
     input logic                         queue_write,
     input logic [$clog2(TAG_DEPTH)-1:0] head_index,
-    input logic                         complete_discard
+    input logic                         complete_discard,
+    input logic [  $clog2(TAG_DEPTH):0] rel_ptr_reg,
+    input logic [  $clog2(TAG_DEPTH):0] word_ptr_reg,
+    input logic [  $clog2(TAG_DEPTH):0] open_ptr_reg
 );
 
   // Run end check from the word valids
@@ -100,6 +103,11 @@ module scd_datapath_tag_checker #(
   a_release_run_checked :
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_release |-> (!open_reg[rel_index] || closes));
+
+  // The open run boundary lies between the release and walk pointers
+  a_open_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (open_ptr_reg - rel_ptr_reg) <= (word_ptr_reg - rel_ptr_reg));
 
   a_kept_line_queued :
   assert property (@(posedge clk) disable iff (!rst_n)

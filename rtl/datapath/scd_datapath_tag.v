@@ -200,11 +200,11 @@ module scd_datapath_tag #(
   reg [`SCD_TAG_W-1:0] rec_tag_mem[0:TAG_DEPTH-1];
   reg [TAG_DEPTH-1:0] rec_discard_reg;
   reg [TAG_DEPTH-1:0] rec_line_reg;
-  reg [TAG_DEPTH-1:0] rec_open_reg;
 
   reg [PTR_W:0] tail_ptr_reg;
   reg [PTR_W:0] word_ptr_reg;
   reg [PTR_W:0] rel_ptr_reg;
+  reg [PTR_W:0] open_ptr_reg;
 
   wire [PTR_W:0] head_ptr = word_ptr_reg;
   wire [PTR_W:0] next_ptr = word_ptr_reg + 1'b1;
@@ -345,13 +345,13 @@ module scd_datapath_tag #(
   // Run hold
   // Back-to-back bursts form a run, and a stray word on the first CK of a
   // run with every burst one CK late matches an on-time run up to its last
-  // word. Every kept line is therefore marked open in rec_open_reg until a
-  // completed burst is followed by a CK without a word, which clears the
-  // marks of all held lines. The CK after a burst that ends in phase 3 is
-  // checked in the next clock, where no line can complete.
+  // word. Every kept line from open_ptr_reg on is therefore held until a
+  // completed burst is followed by a CK without a word, which moves the
+  // boundary past all held lines. The CK after a burst that ends in phase 3
+  // is checked in the next clock, where no line can complete.
   wire line_closes = !end_in_phase3 && !s_rword_valid[line_phase+2'd1];
   wire run_close = (line_end_reg && !s_rword_valid[0]) || (complete && line_closes);
-  wire rel_open = rec_open_reg[rel_index] && !run_close;
+  wire rel_open = (rel_ptr_reg == open_ptr_reg) && !run_close;
   wire run_drop = fault_now || (rd_discard_valid && rd_discard_all);
 
   wire bypass = complete && !rel_exists && line_closes;
@@ -403,6 +403,8 @@ module scd_datapath_tag #(
   // ==========================================================================
   // Record update
   // ==========================================================================
+  wire [PTR_W:0] word_ptr_next = word_ptr_reg + {{(PTR_W - 1) {1'b0}}, ends};
+
   integer slot;
 
   always @(posedge clk) begin
@@ -414,7 +416,7 @@ module scd_datapath_tag #(
       late_reg        <= 1'b0;
       rec_discard_reg <= {TAG_DEPTH{1'b0}};
       rec_line_reg    <= {TAG_DEPTH{1'b0}};
-      rec_open_reg    <= {TAG_DEPTH{1'b0}};
+      open_ptr_reg    <= {(PTR_W + 1) {1'b0}};
       run_open_reg    <= 1'b0;
       spill_reg       <= 1'b0;
       line_end_reg    <= 1'b0;
@@ -423,7 +425,7 @@ module scd_datapath_tag #(
       if (issue_valid && !tag_full) begin
         tail_ptr_reg <= tail_ptr_reg + 1'b1;
       end
-      word_ptr_reg <= word_ptr_reg + {{(PTR_W - 1) {1'b0}}, ends};
+      word_ptr_reg <= word_ptr_next;
       rel_ptr_reg  <= rel_ptr_reg + {{PTR_W{1'b0}}, rel_pop};
       count_reg    <= count;
       late_reg     <= late;
@@ -445,12 +447,12 @@ module scd_datapath_tag #(
         rec_line_reg[head_index] <= 1'b1;
       end
 
-      for (slot = 0; slot < TAG_DEPTH; slot = slot + 1) begin
-        if (queue_write && (slot[PTR_W-1:0] == head_index)) begin
-          rec_open_reg[slot] <= !run_close;
-        end else if (run_close) begin
-          rec_open_reg[slot] <= 1'b0;
-        end
+      // A record dropped at the boundary takes it along, so it never falls
+      // behind rel_ptr_reg and an equal compare finds the open run.
+      if (run_close) begin
+        open_ptr_reg <= word_ptr_next;
+      end else if (rel_pop && rel_open) begin
+        open_ptr_reg <= open_ptr_reg + 1'b1;
       end
 
       run_open_reg <= (run_open_reg || line_keep) && !run_close && !run_drop;
