@@ -142,30 +142,48 @@ among the 1,000 worst endpoints.
 
 The whole design was synthesized at full size (two ranks, 64 read and 48
 write entries) with ``make synth NUM_CORES=2`` and the same constraints, on
-the tree with the exact age count of the scheduler, the channel halt and
-the activate hold of the bank unit, before the read run limit, the run hold
-of the read tag walk, the wake order of the alert recovery and the PROBE
-clear of a training stop. It maps every module above 2,000 gate
-equivalents on its own. Synthesis took 46 min on the shared machine, with
-a peak of 3.3 GB. The table below gives the result.
+the tree with the read run limit, the run hold of the read tag walk, the
+wake order of the alert recovery and the PROBE clear of a training stop,
+before the release queue of the read tag walk became an ``scd_fifo`` and
+before the halt of training and drift. It maps every module above 2,000
+gate equivalents on its own. Synthesis took 114 min on the shared machine
+beside a layout, the long proofs and simulations (46 min and a peak of
+3.3 GB on an earlier tree). The table below gives the result.
 
 ==================  =======================  ============  ============
 Design              Cells                    Slack, slow   Slack, fast
 ==================  =======================  ============  ============
-``scd_top``         865,760 and 57 macros    +6.7 ps       +964.3 ps
+``scd_top``         860,002 and 57 macros    +88.6 ps      +964.3 ps
 ==================  =======================  ============  ============
 
 No endpoint fails at either corner, and the cells and macros take
-122,845 um2. The worst path (53 levels) starts at the redo queue head of
-``scd_init``, passes the maintenance legality and command placement of
-the bank unit and the scheduler's issue of the placed command, and ends at
-the pending count of the write queue summary, which subtracts the entries
-that a flush or a merge frees. The worst path inside the scheduler runs
-from ``write_mode_reg`` of the bus direction logic to the activate bank
-register of the candidate outputs (+379.2 ps), and the worst path inside
-the AXI ports runs from the read return tracking into the R stage
-(+500.2 ps). Worst hold before clock tree synthesis is +35.9 ps at the slow
-corner and +14.9 ps at the fast corner.
+122,870.8 um2. The worst path (50 levels) starts at the walk pointer of
+the read tag records and ends at the count of the read release queue,
+through a buffer tree of ten levels that the pointer's fanout into the
+16-line queue needs before placement. The table below gives the worst
+path between units.
+
+=================  =================  ==========  =========  ======
+From               To                 Endpoints   Slack      Levels
+=================  =================  ==========  =========  ======
+``u_datapath``     ``u_datapath``     172         +88.6 ps   50
+(top)              ``u_sched``        118         +355.6 ps  43
+``u_sched``        ``u_sched``        35          +391.0 ps  38
+(top)              ``u_bank``         674         +416.4 ps  40
+``u_axi_port0``    ``u_axi_port0``    1           +500.2 ps  34
+=================  =================  ==========  =========  ======
+
+The timing script of that run put every cell whose path begins with a
+module that synthesis kept apart (``u_err/``, ``u_init/``) under (top),
+which has since been fixed. The worst path into the scheduler starts at
+the parity window register of ``scd_err`` and ends at the pending count of
+the write queue summary, and the worst path into the bank unit starts at
+the redo queue head of ``scd_init``.
+The earlier whole-design run (865,760 cells, +6.7 ps) had its worst path
+from that redo queue head through the bank unit's placement and the
+scheduler's issue into the write queue's pending count. Worst hold before
+clock tree synthesis is +35.9 ps at the slow corner and +14.9 ps at the
+fast corner.
 
 The read release queue of ``scd_datapath_tag_line`` (an ``scd_fifo`` of 16
 lines of 648 bits) is read in the clock of its pointer and stays in flops,

@@ -25,7 +25,7 @@ proc out {line} {
 
 # First hierarchy level of a pin: the unit instance it sits in
 proc unit_of_name {name} {
-  if {[regexp {^\\?([^./]+)\.} $name -> unit]} {
+  if {[regexp {^\\?([^./]+)[./]} $name -> unit]} {
     return $unit
   }
   return ""
