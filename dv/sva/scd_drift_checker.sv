@@ -12,6 +12,7 @@ module scd_drift_checker #(
     input logic                        train_done,
     input logic [           RANKS-1:0] maint_ok,
     input logic [           RANKS-1:0] drift_restart,
+    input logic                        halt,
     input logic                        m_mnt_valid,
     input logic [      `SCD_CMD_W-1:0] m_mnt_cmd,
     input logic                        m_mnt_rank,
@@ -44,9 +45,9 @@ module scd_drift_checker #(
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  // A restart of the held rank may withdraw the waiting command
+  // A restart of the held rank or a halt may withdraw the waiting command
   a_mnt_hold :
-  assert property (m_mnt_valid && !m_mnt_ready && !drift_restart[m_mnt_rank] |=> m_mnt_valid && $stable(
+  assert property (m_mnt_valid && !m_mnt_ready && !drift_restart[m_mnt_rank] && !halt |=> m_mnt_valid && $stable(
       {m_mnt_cmd, m_mnt_rank, m_mnt_bg, m_mnt_ba, m_mnt_addr, m_mnt_tag}
   ))
   else $error("drift request changed before ready");

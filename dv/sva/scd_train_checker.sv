@@ -31,6 +31,7 @@ module scd_train_checker (
     input logic [                 1:0] train_hold,
     input logic                        int_train_fail,
     input logic                        restart_take,
+    input logic                        halt,
     input logic                        applying_reg,
     input logic [                 4:0] state_reg,
     input logic [                 7:0] rd_value
@@ -45,9 +46,10 @@ module scd_train_checker (
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  // A restart drops a request that recovery has made pointless.
+  // A restart drops a request that recovery has made pointless, and a halt
+  // drops it under the freeze.
   a_mnt_hold :
-  assert property (m_mnt_valid && !m_mnt_ready && !restart_take |=> m_mnt_valid && $stable(
+  assert property (m_mnt_valid && !m_mnt_ready && !restart_take && !halt |=> m_mnt_valid && $stable(
       {m_mnt_cmd, m_mnt_rank, m_mnt_bg, m_mnt_ba, m_mnt_addr, m_mnt_tag}
   ))
   else $error("training request changed before ready");

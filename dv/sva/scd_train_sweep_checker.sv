@@ -11,7 +11,6 @@ module scd_train_sweep_checker (
     input logic [`SCD_DQ_BYTES-1:0]     lane_pending,
     input logic [    `SCD_DQ_W-1:0]     rdq_wr_mask,
     input logic [  `SCD_DQ_W*3-1:0]     codes,
-    input logic [    `SCD_DQ_W-1:0]     pending,
     input logic [    `SCD_DQ_W-1:0]     used
 );
 
@@ -23,13 +22,12 @@ module scd_train_sweep_checker (
   generate
     for (g = 0; g < `SCD_DQ_W; g = g + 1) begin : g_bit
       a_bit_result_accepted :
-      assert property (rdq_wr_mask[g] |-> sweep_end && codes[g*3+:3] == 3'd0 && pending[g])
+      assert property (rdq_wr_mask[g] |-> sweep_end && codes[g*3+:3] == 3'd0 && used[g])
       else $error("RDQ result of bit %0d written from a failed window", g);
     end
     for (g = 0; g < `SCD_DQ_BYTES; g = g + 1) begin : g_lane
       a_lane_result_accepted :
-      assert property (lane_wr_mask[g] |-> sweep_end && codes[g*24+:3] == 3'd0 && pending[g*8]
-                       && used[g*8])
+      assert property (lane_wr_mask[g] |-> sweep_end && codes[g*24+:3] == 3'd0 && used[g*8])
       else $error("result of lane %0d written from a failed window", g);
 
       a_failed_lane_not_written :

@@ -58,4 +58,5 @@
   localparam [4:0] ST_WAIT = 5'd25;
   localparam [4:0] ST_ADVANCE = 5'd26;
   localparam [4:0] ST_PDA_PRE = 5'd27;
+  localparam [4:0] ST_HALTED = 5'd28;
   /* verilator lint_on UNUSEDPARAM */

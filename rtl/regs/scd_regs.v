@@ -367,7 +367,7 @@ module scd_regs #(
     end else begin
       init_start_reg  <= ctrl_write && s_apb_pwdata[`SCD_CTRL_INIT_START];
       abandon_reg     <= ctrl_write && s_apb_pwdata[`SCD_CTRL_ABANDON];
-      train_start_reg <= ctrl_write && s_apb_pwdata[`SCD_CTRL_TRAIN_START];
+      train_start_reg <= ctrl_write && s_apb_pwdata[`SCD_CTRL_TRAIN_START] && !halted;
       mrs_req_reg     <= local_write && (word == WORD_MRS_CMD) && !mrs_pending &&
                          s_apb_pstrb[3] && s_apb_pwdata[`SCD_MRS_GO];
 

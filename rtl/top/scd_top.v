@@ -465,11 +465,13 @@ module scd_top #(
   wire                                    err_close;
   wire                                    init_restart;
   wire                                    halted;
+  wire                                    halt_taken;
 
   // training and drift
   wire                                    train_start;
   wire                                    train_done;
   wire                                    train_busy;
+  wire [7:0]                              trn_settle;
   wire [RANKS-1:0]                        drift_busy;
   wire [RANKS-1:0]                        drift_hold;
   wire [RANKS-1:0]                        train_hold;
@@ -1006,8 +1008,10 @@ module scd_top #(
   // ==========================================================================
   // The error unit's freeze holds every other maintenance source, and its
   // read hold also holds training and drift, whose commands are MPR reads.
-  // A step or measurement left open by a halt waits out the whole
-  // re-initialization, so that it never cuts into the power-up sequence.
+  // Training and drift withdraw their requests once a halt has taken over,
+  // and the freeze covers the whole halt, so the placement never sees a
+  // request dropped. The init_done term keeps them out of the power-up
+  // sequence.
   assign mnt_valid[`SCD_MNT_ERR]   = mnt_req[`SCD_MNT_ERR];
   assign mnt_valid[`SCD_MNT_INIT]  = mnt_req[`SCD_MNT_INIT] & ~err_freeze;
   assign mnt_valid[`SCD_MNT_REF]   = mnt_req[`SCD_MNT_REF] & ~err_freeze;
@@ -1447,6 +1451,10 @@ module scd_top #(
   // ==========================================================================
   // Training and drift
   // ==========================================================================
+  // The halt has taken over once no read is outstanding and the queues
+  // flush, and it lasts through the restart clock.
+  assign halt_taken = err_flush | err_close;
+
   scd_train #(
       .RANKS(RANKS)
   ) u_train (
@@ -1464,6 +1472,7 @@ module scd_top #(
       .queues_empty  (queues_empty),
       .drift_busy    (|drift_busy),
       .drift_tap_valid(drift_tap_valid),
+      .halt          (halt_taken),
       .slot_valid    (slot_valid),
       .slot_cmd      (slot_cmd),
       .slot_rank     (slot_rank),
@@ -1504,7 +1513,8 @@ module scd_top #(
       .train_done    (train_done),
       .train_busy    (train_busy),
       .train_hold    (train_hold),
-      .int_train_fail(int_train_fail)
+      .int_train_fail(int_train_fail),
+      .trn_settle    (trn_settle)
   );
 
   generate
@@ -1521,6 +1531,8 @@ module scd_top #(
           .maint_ok       (maint_ok),
           .maint_abort    (maint_abort),
           .drift_restart  (drift_restart),
+          .halt           (halt_taken),
+          .trn_settle     (trn_settle),
           .slot_valid     (slot_valid),
           .slot_cmd       (slot_cmd),
           .slot_rank      (slot_rank),
@@ -1572,7 +1584,7 @@ module scd_top #(
       assign drift_hold      = {RANKS{1'b0}};
 
       // drift's inputs have no reader in this build
-      wire unused_drift = &{1'b0, maint_ok, drift_restart, mnt_ready[`SCD_MNT_DRIFT]};
+      wire unused_drift = &{1'b0, maint_ok, drift_restart, mnt_ready[`SCD_MNT_DRIFT], trn_settle};
     end
   endgenerate
 

@@ -17,6 +17,8 @@ module scd_drift #(
     input  wire [RANKS-1:0]                     maint_ok,
     input  wire [RANKS-1:0]                     maint_abort,
     input  wire [RANKS-1:0]                     drift_restart,
+    input  wire                                 halt,
+    input  wire [7:0]                           trn_settle,
 
     // slot bus
     /* verilator lint_off UNUSEDSIGNAL */  // reads are counted at the port
@@ -95,6 +97,7 @@ module scd_drift #(
   localparam [3:0] ST_UPDATE = 4'd12;
   localparam [3:0] ST_WAIT = 4'd13;
   localparam [3:0] ST_DECIDE = 4'd14;
+  localparam [3:0] ST_HALT = 4'd15;
 
   // Reason of an abort
   localparam [1:0] STOP_NONE = 2'd0;
@@ -236,6 +239,9 @@ module scd_drift #(
   wire open_measure = busy_reg[rank_reg] && (measuring || waiting_in_measure);
   wire stop_now = open_measure && (stop_reg != STOP_NONE) && !mnt_valid_reg && !tap_valid_reg;
   wire held_out = hold_timed && (held_reg >= hold_limit);
+
+  // A halt ends the measurement once a tap write under way has completed
+  wire halt_now = halt && !tap_valid_reg && (state_reg != ST_HALT);
   wire train_fell = train_done_q && !train_done;
 
   // Nothing new is placed once a stop is asked. A restart after a mode
@@ -254,7 +260,7 @@ module scd_drift #(
                           || (timer_reg == 8'd0);
   wire        decide = (state_reg == ST_DECIDE);
   wire        store = (state_reg == ST_RELEASE) && complete_reg;
-  wire        discard_all = (state_reg == ST_IDLE);
+  wire        discard_all = (state_reg == ST_IDLE) || (state_reg == ST_HALT);
   wire        median_step = (state_reg == ST_MEDIAN);
   wire signed [5:0] medians [0:LANES-1];
   wire [LANES-1:0] median_valid;
@@ -418,7 +424,26 @@ module scd_drift #(
         end
       end
 
-      if (stop_now) begin
+      // The restart resets the devices, so nothing more is placed and only
+      // PROBE is written back to 0 on the PHY.
+      if (halt_now) begin
+        interval_reg  <= 20'd0;
+        meas_reg      <= 3'd0;
+        candidate_reg <= 3'd0;
+        lane_reg      <= 4'd0;
+        offset_reg    <= 6'sd0;
+        timer_reg     <= 8'd0;
+        read_out_reg  <= 5'd0;
+        issued_reg    <= 4'd0;
+        complete_reg  <= 1'b0;
+        stop_reg      <= STOP_NONE;
+        restart_reg   <= 1'b0;
+        ref_wait_reg  <= {RANKS{1'b0}};
+        redo_reg      <= 1'b0;
+        wait_reg      <= 9'd0;
+        return_reg    <= ST_IDLE;
+        state_reg     <= ST_HALT;
+      end else if (stop_now) begin
         timer_reg <= rd_timeout;
         state_reg <= ST_DRAIN;
       end else begin
@@ -542,10 +567,12 @@ module scd_drift #(
             end
           end
 
+          // The PHY may take the settle time to apply PROBE, and the reads
+          // after the release or the restart must not see the old offset.
           ST_ZERO: begin
             if (tap_fire) begin
               probe_dirty_reg <= 1'b0;
-              state_reg       <= mpr_on_reg ? ST_EXIT : redo_reg ? ST_PREA : ST_RELEASE;
+              wait_then({1'b0, trn_settle}, mpr_on_reg ? ST_EXIT : redo_reg ? ST_PREA : ST_RELEASE);
             end else begin
               tap_load(EVERY, EVERY, KIND_PROBE, 8'd0);
             end
@@ -618,8 +645,32 @@ module scd_drift #(
             end
           end
 
+          // PROBE of the held rank back to 0, then idle until the restart
+          ST_HALT: begin
+            stop_reg     <= STOP_NONE;
+            restart_reg  <= 1'b0;
+            ref_wait_reg <= {RANKS{1'b0}};
+            if (tap_fire) begin
+              probe_dirty_reg    <= 1'b0;
+              mpr_on_reg         <= 1'b0;
+              busy_reg[rank_reg] <= 1'b0;
+              rank_reg           <= 1'b0;
+            end else if (busy_reg[rank_reg]) begin
+              tap_load(EVERY, EVERY, KIND_PROBE, 8'd0);
+            end else if (!halt) begin
+              rank_reg  <= 1'b0;
+              state_reg <= ST_IDLE;
+            end
+          end
+
           default: state_reg <= ST_IDLE;
         endcase
+      end
+
+      // Placement is frozen before the halt takes over, so a request
+      // withdrawn here has never been offered.
+      if (halt) begin
+        mnt_valid_reg <= 1'b0;
       end
     end
   end

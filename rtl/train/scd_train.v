@@ -22,6 +22,7 @@ module scd_train #(
     input  wire                                 queues_empty,
     input  wire                                 drift_busy,
     input  wire                                 drift_tap_valid,
+    input  wire                                 halt,
 
     // slot bus
     input  wire [`SCD_PHASES-1:0]               slot_valid,
@@ -78,7 +79,8 @@ module scd_train #(
     output wire                                 train_done,
     output wire                                 train_busy,
     output wire [RANKS-1:0]                     train_hold,
-    output wire                                 int_train_fail
+    output wire                                 int_train_fail,
+    output wire [7:0]                           trn_settle
 );
 
   localparam LANES = `SCD_DQ_BYTES;
@@ -168,6 +170,7 @@ module scd_train #(
   wire       sample_valid;
   wire       decide;
   wire       sweep_end;
+  wire       sweep_last;
   wire       accept_clear;
   wire [7:0] point;
   wire [7:0] first_point;
@@ -195,6 +198,7 @@ module scd_train #(
   wire [                 2:0] step_kind;
   wire [                 1:0] step_field;
   wire                        restart_take;
+  wire                        halt_take;
   wire                        applying;
   wire                        retry_more;
   wire [                 3:0] res_lane;
@@ -219,6 +223,7 @@ module scd_train #(
       .queues_empty   (queues_empty),
       .drift_busy     (drift_busy),
       .drift_tap_valid(drift_tap_valid),
+      .halt           (halt),
       .slot_valid     (slot_valid),
       .slot_cmd       (slot_cmd),
       .slot_rank      (slot_rank),
@@ -271,6 +276,7 @@ module scd_train #(
       .step_kind      (step_kind),
       .step_field     (step_field),
       .restart_take   (restart_take),
+      .halt_take      (halt_take),
       .applying       (applying),
       .retry_more     (retry_more),
       .rd_rdq         (rd_rdq),
@@ -290,6 +296,7 @@ module scd_train #(
       .sample_valid   (sample_valid),
       .decide         (decide),
       .sweep_end      (sweep_end),
+      .sweep_last     (sweep_last),
       .accept_clear   (accept_clear),
       .point          (point),
       .first_point    (first_point),
@@ -346,6 +353,7 @@ module scd_train #(
       .state       (seq_state),
       .step        (result_step),
       .restart_take(restart_take),
+      .halt_take   (halt_take),
       .apply_taken (apply_taken),
       .applying    (applying),
       .phase       (seq_phase),
@@ -385,6 +393,7 @@ module scd_train #(
       .toggle_gap   (cfg0[27:24]),
       .min_width    (step_min),
       .sweep_end    (sweep_end),
+      .sweep_last   (sweep_last),
       .accept_clear (accept_clear),
       .pattern      (pattern),
       .wpat         (wpat),
@@ -400,6 +409,9 @@ module scd_train #(
       .lane_pending (lane_pending),
       .lane_code    (lane_code)
   );
+
+  // PHY settle time, also waited by drift before its MPR exit
+  assign trn_settle = wait1[23:16];
 
   // ==========================================================================
   // Training write data

@@ -205,6 +205,8 @@ module scd_train_regs #(
   // ==========================================================================
   // Failure codes, rank r step s at 4r + s
   // ==========================================================================
+  // The codes of a step are replaced when its last sweep ends rather than
+  // cleared when it starts, so a step ended by a halt leaves them as they were.
   reg [9*3-1:0] fail_reg[0:7];
   reg [    2:0] fail_slot;
   integer       lane;
@@ -218,12 +220,12 @@ module scd_train_regs #(
       for (lane = 0; lane < 8; lane = lane + 1) begin
         fail_reg[lane] <= {9 * 3{1'b0}};
       end
-    end else if (fail_clear) begin
-      fail_reg[fail_slot] <= {9 * 3{1'b0}};
-    end else if (fail_wr) begin
+    end else if (fail_clear || fail_wr) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (fail_mask[lane] && (fail_reg[fail_slot][lane*3+:3] == 3'd0)) begin
+        if (fail_wr && fail_mask[lane] && (fail_clear || (fail_reg[fail_slot][lane*3+:3] == 3'd0))) begin
           fail_reg[fail_slot][lane*3+:3] <= fail_code[lane*3+:3];
+        end else if (fail_clear) begin
+          fail_reg[fail_slot][lane*3+:3] <= 3'd0;
         end
       end
     end

@@ -9,6 +9,7 @@ module scd_train_result (
     input wire [              4:0] state,
     input wire [              1:0] step,
     input wire                     restart_take,
+    input wire                     halt_take,
     input wire [              1:0] apply_taken,
     input wire                     applying,
     input wire                     phase,
@@ -97,7 +98,14 @@ module scd_train_result (
       mnt_pda_reg  <= 1'b0;
       pda_mask_reg <= {`SCD_DQ_BYTES{1'b0}};
     end else begin
-      if (!restart_take) begin
+      // A halted step writes back every result of its own kind
+      if (halt_take) begin
+        index_reg    <= 7'd0;
+        res_lane_reg <= 4'd0;
+        res_bit_reg  <= 3'd0;
+        res_sel_reg  <= step;
+        vref_ok_reg  <= 9'd0;
+      end else if (!restart_take) begin
         case (state)
           ST_IDLE: begin
             if (apply_taken != 2'b00) begin
@@ -186,7 +194,7 @@ module scd_train_result (
         endcase
       end
 
-      if (mnt_fire || restart_take) begin
+      if (mnt_fire || restart_take || halt_take) begin
         mnt_pda_reg <= 1'b0;
       end
     end

@@ -18,6 +18,7 @@ module scd_train_seq #(
     input  wire                                 queues_empty,
     input  wire                                 drift_busy,
     input  wire                                 drift_tap_valid,
+    input  wire                                 halt,
 
     // slot bus and maintenance reads
     input  wire [`SCD_PHASES-1:0]               slot_valid,
@@ -84,6 +85,7 @@ module scd_train_seq #(
 
     // result write-back
     output wire                                 restart_take,
+    output wire                                 halt_take,
     output wire                                 applying,
     output wire                                 retry_more,
     input  wire                                 rd_rdq,
@@ -107,6 +109,7 @@ module scd_train_seq #(
     output wire                                 sample_valid,
     output wire                                 decide,
     output wire                                 sweep_end,
+    output wire                                 sweep_last,
     output wire                                 accept_clear,
     output wire [7:0]                           point,
     output wire [7:0]                           first_point,
@@ -168,7 +171,8 @@ module scd_train_seq #(
 
   assign decide       = (state_reg == ST_DECIDE);
   assign sample_valid = cap_step ? cap_take : mrd_hit;
-  assign sweep_end    = (state_reg == ST_SWEEP_END);
+  assign sweep_end    = (state_reg == ST_SWEEP_END) && !halt_take;
+  assign sweep_last   = sweep_end && !retry_more;
 
   // ==========================================================================
   // Sequencer state
@@ -184,6 +188,7 @@ module scd_train_seq #(
   reg        fail_int_reg;
   reg        mode_on_reg;
   reg        redo_reg;
+  reg        halting_reg;
 
   // Maintenance request
   reg                        mnt_valid_reg;
@@ -249,6 +254,18 @@ module scd_train_seq #(
 
   `include "scd_train_tasks.vh"
 
+  task halt_end;
+    begin
+      halting_reg <= 1'b0;
+      busy_reg    <= 1'b0;
+      done_reg    <= 1'b0;
+      step_reg    <= STEP_WLVL;
+      rank_reg    <= 1'b0;
+      phase_reg   <= 1'b0;
+      state_reg   <= ST_HALTED;
+    end
+  endtask
+
   task step_advance;
     begin
       if (step_reg != STEP_VREF) begin
@@ -268,7 +285,16 @@ module scd_train_seq #(
     end
   endtask
 
-  assign restart_take = restart_reg && !tap_valid_reg && sweep_state;
+  assign restart_take = restart_reg && !tap_valid_reg && sweep_state && !halt && !halting_reg;
+
+  // Halt of an open step
+  // The step ends once a tap write under way has completed. Its taps are
+  // then written back from the result registers, and its commands are never
+  // placed, because the restart resets the devices.
+  wire   step_open = !applying_reg && !halting_reg && (state_reg != ST_IDLE)
+      && (state_reg != ST_HALTED);
+  assign halt_take = halt && step_open && !tap_valid_reg;
+  wire   write_back = (state_reg != ST_CLEAR) && (state_reg != ST_NEXT) && (state_reg != ST_ADVANCE);
   assign accept_clear = (state_reg == ST_NEXT)
       || ((state_reg == ST_RESULT) && tap_fire && result_last && !applying_reg && write_step);
   wire   no_work = ((rank_en & {two_ranks, 1'b1}) == 2'b00) || (step_en == 4'd0);
@@ -278,8 +304,8 @@ module scd_train_seq #(
         || ((state_reg == ST_SWEEP_END) && !applying_reg)
         || ((state_reg == ST_RESULT) && tap_fire && result_last && !applying_reg);
     apply_taken = 2'b00;
-    fail_clear  = (state_reg == ST_NEXT) && rank_present && rank_en[rank_reg] && step_en[step_reg];
-    fail_wr     = (state_reg == ST_SWEEP_END) && any_left && (attempt_reg >= retries);
+    fail_clear  = (state_reg == ST_SWEEP_END) && !retry_more && !phase_reg && !halt_take;
+    fail_wr     = (state_reg == ST_SWEEP_END) && any_left && (attempt_reg >= retries) && !halt_take;
     if ((state_reg == ST_IDLE) && !start_reg && done_reg) begin
       apply_taken = apply_req[0] ? 2'b01 : apply_req[1] ? 2'b10 : 2'b00;
     end
@@ -297,7 +323,7 @@ module scd_train_seq #(
       .state       (state_reg),
       .step        (step_reg),
       .rank        (rank_reg),
-      .restart_take(restart_take),
+      .restart_take(restart_take || halt_take),
       .mnt_fire    (mnt_fire),
       .mnt_cmd     (mnt_cmd_reg),
       .m_cap_valid (m_cap_valid),
@@ -339,6 +365,7 @@ module scd_train_seq #(
       fail_int_reg   <= 1'b0;
       mode_on_reg    <= 1'b0;
       redo_reg       <= 1'b0;
+      halting_reg    <= 1'b0;
       point_reg      <= 8'd0;
       mnt_valid_reg  <= 1'b0;
       mnt_cmd_reg    <= `SCD_CMD_NOP;
@@ -369,20 +396,40 @@ module scd_train_seq #(
         mode_on_reg <= 1'b0;
       end
 
-      // Training starts when initialization completes and on request
+      // Training starts when initialization completes and on request. A
+      // halted channel drops a pending start, and the restart brings a new one.
       if ((init_done && !init_done_q) || (train_start && init_done)) begin
         start_reg <= 1'b1;
+      end
+      if (halt) begin
+        start_reg <= 1'b0;
       end
       if (!init_done) begin
         done_reg <= 1'b0;
       end
 
       // A restart waits for an open tap write to finish
-      if (busy_reg && restart_now && sweep_state) begin
+      if (busy_reg && restart_now && sweep_state && !halt) begin
         restart_reg <= 1'b1;
       end
 
-      if (restart_take) begin
+      if (halt_take) begin
+        restart_reg   <= 1'b0;
+        pause_reg     <= 1'b0;
+        redo_reg      <= 1'b0;
+        mode_on_reg   <= 1'b0;
+        attempt_reg   <= 4'd0;
+        clear_reg     <= 2'd0;
+        wait_reg      <= 9'd0;
+        return_reg    <= ST_IDLE;
+        mnt_valid_reg <= 1'b0;
+        if (write_back) begin
+          halting_reg <= 1'b1;
+          state_reg   <= ST_RESULT;
+        end else begin
+          halt_end;
+        end
+      end else if (restart_take) begin
         restart_reg   <= 1'b0;
         pause_reg     <= 1'b0;
         mnt_valid_reg <= 1'b0;
@@ -502,7 +549,9 @@ module scd_train_seq #(
           ST_RESULT: begin
             if (tap_fire) begin
               if (result_last) begin
-                if (applying_reg) begin
+                if (halting_reg) begin
+                  halt_end;
+                end else if (applying_reg) begin
                   if (res_sel_last) begin
                     applying_reg <= 1'b0;
                     busy_reg     <= 1'b0;
@@ -523,6 +572,12 @@ module scd_train_seq #(
           end
 
           ST_ADVANCE: step_advance;
+
+          ST_HALTED: begin
+            if (!halt) begin
+              state_reg <= ST_IDLE;
+            end
+          end
 
           ST_PREA, ST_ENTRY, ST_ACT, ST_VPRE, ST_VMRS, ST_VACT, ST_ISSUE, ST_SLOT, ST_CAP,
           ST_COLLECT, ST_EXIT_PRE, ST_EXIT, ST_EXIT2, ST_PDA_PRE, ST_PDA_ENTRY, ST_PDA_SET,
@@ -549,6 +604,12 @@ module scd_train_seq #(
 
           default: state_reg <= ST_IDLE;
         endcase
+      end
+
+      // Placement is frozen before the halt takes over, so a request
+      // withdrawn here has never been offered.
+      if (halt) begin
+        mnt_valid_reg <= 1'b0;
       end
     end
   end

@@ -17,6 +17,7 @@ module scd_train_sweep (
     input  wire [3:0]                   toggle_gap,
     input  wire [7:0]                   min_width,
     input  wire                         sweep_end,
+    input  wire                         sweep_last,
     input  wire                         accept_clear,
 
     // samples
@@ -85,6 +86,7 @@ module scd_train_sweep (
   wire [BITS*8-1:0] run_starts;
   wire [BITS*8-1:0] run_ends;
   wire [BITS*8-1:0] results;
+  wire [  BITS-1:0] hold;
 
   genvar g;
   generate
@@ -102,6 +104,7 @@ module scd_train_sweep (
           .clk          (clk),
           .rst_n        (rst_n),
           .sweep_clear  (sweep_clear),
+          .hold         (hold[g]),
           .sample_valid (sample_valid),
           .sample_pass  (sample_pass[g]),
           .decide       (decide),
@@ -129,6 +132,14 @@ module scd_train_sweep (
   wire [ BITS-1:0] pending = used & ~accepted_reg;
   reg  [ BITS-1:0] window_ok;
   wire [ BITS-1:0] newly = pending & window_ok;
+
+  // Accepted windows keep their trackers until the step ends, and the
+  // results are stored only after its last sweep, so a step that is ended
+  // early leaves the stored results as they were before it.
+  wire [ BITS-1:0] accepted_now = accepted_reg | (sweep_end ? newly : {BITS{1'b0}});
+  assign hold = accept_clear ? {BITS{1'b0}} : accepted_now;
+  wire [ BITS-1:0] store = (sweep_last ? accepted_now : {BITS{1'b0}}) & used;
+
   integer          l;
   integer          i;
 
@@ -139,7 +150,7 @@ module scd_train_sweep (
     for (l = 0; l < LANES; l = l + 1) begin
       lane_newly[l]       = newly[l*8];
       lane_pending[l]     = |(pending[l*8+:8] & ~window_ok[l*8+:8]);
-      lane_wr_mask[l]     = sweep_end && lane_step && newly[l*8];
+      lane_wr_mask[l]     = lane_step && store[l*8];
       lane_wr_value[l*8+:8] = results[l*64+:8];
       lane_code[l*3+:3]   = 3'd0;
       for (i = 7; i >= 0; i = i - 1) begin
@@ -150,7 +161,7 @@ module scd_train_sweep (
     end
   end
 
-  assign rdq_wr_mask  = (sweep_end && !lane_step) ? newly : {BITS{1'b0}};
+  assign rdq_wr_mask  = lane_step ? {BITS{1'b0}} : store;
   assign rdq_wr_value = results;
 
   always @(posedge clk) begin

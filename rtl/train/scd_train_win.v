@@ -7,6 +7,7 @@ module scd_train_win (
     input  wire       clk,
     input  wire       rst_n,
     input  wire       sweep_clear,
+    input  wire       hold,
     input  wire       sample_valid,
     input  wire       sample_pass,
     input  wire       decide,
@@ -40,8 +41,12 @@ module scd_train_win (
   wire [4:0] votes_twice = {votes_reg, 1'b0};
   wire       tap_pass = (votes_twice > {1'b0, samples});
 
+  // An accepted window is held through the later sweeps of its step
+  wire clear = sweep_clear && !hold;
+  wire track = decide && !hold;
+
   always @(posedge clk) begin
-    if (!rst_n || sweep_clear || decide) begin
+    if (!rst_n || clear || decide) begin
       votes_reg <= 4'd0;
     end else if (sample_valid && sample_pass && (votes_reg != 4'hF)) begin
       votes_reg <= votes_reg + 4'd1;
@@ -59,7 +64,7 @@ module scd_train_win (
   wire       short_gap = (gap_reg <= {4'd0, toggle_gap});
 
   always @(posedge clk) begin
-    if (!rst_n || sweep_clear) begin
+    if (!rst_n || clear) begin
       runs_reg      <= 2'd0;
       in_run_reg    <= 1'b0;
       ragged_reg    <= 1'b0;
@@ -67,7 +72,7 @@ module scd_train_win (
       gap_reg       <= 8'd0;
       run_start_reg <= 8'd0;
       run_end_reg   <= 8'd0;
-    end else if (decide) begin
+    end else if (track) begin
       in_run_reg <= tap_pass;
 
       if (tap_pass) begin

@@ -33,6 +33,8 @@ module tb_drift;
   logic [                  RANKS-1:0]   maint_ok;
   logic [                  RANKS-1:0]   maint_abort;
   logic [                  RANKS-1:0]   drift_restart;
+  logic                                 halt;
+  logic [                        7:0]   trn_settle;
   logic [            `SCD_PHASES-1:0]   slot_valid;
   logic [`SCD_PHASES*`SCD_CMD_W-1:0]    slot_cmd;
   logic [            `SCD_PHASES-1:0]   slot_rank;
@@ -76,6 +78,8 @@ module tb_drift;
       .maint_ok       (maint_ok),
       .maint_abort    (maint_abort),
       .drift_restart  (drift_restart),
+      .halt           (halt),
+      .trn_settle     (trn_settle),
       .slot_valid     (slot_valid),
       .slot_cmd       (slot_cmd),
       .slot_rank      (slot_rank),
@@ -259,7 +263,7 @@ module tb_drift;
 
   always @(posedge clk) begin
     for (int r = 0; r < RANKS; r++)
-      if (rst_n && drift_busy[r] && (maint_abort[r] || drift_restart[r] || !train_done)) sweep_void[r] = 1;
+      if (rst_n && drift_busy[r] && (maint_abort[r] || drift_restart[r] || !train_done || halt)) sweep_void[r] = 1;
     if (rst_n && !train_done) begin
       for (int r = 0; r < RANKS; r++) begin
         meas_done[r].delete();
@@ -383,7 +387,7 @@ module tb_drift;
     for (int r = 0; r < RANKS; r++) begin
       if (rst_n && probe[r][0] != 0 && !drift_hold[r])
         fail($sformatf("rank %0d not held from traffic with PROBE at %0d", r, probe[r][0]));
-      if (rst_n && mpr[r] && mpr_q[r] && !drift_hold[r])
+      if (rst_n && mpr[r] && mpr_q[r] && !drift_hold[r] && !halt)
         fail($sformatf("rank %0d not held from traffic in MPR mode", r));
       mpr_q[r] = mpr[r];
     end
@@ -395,7 +399,7 @@ module tb_drift;
     busy_q <= drift_busy;
     for (int r = 0; r < RANKS; r++) begin
       if (busy_q[r] && !drift_busy[r]) begin
-        if (mpr[r]) fail($sformatf("rank %0d released in MPR mode", r));
+        if (mpr[r] && !halt) fail($sformatf("rank %0d released in MPR mode", r));
         if (probe[r][0] != 0) fail($sformatf("rank %0d released with PROBE at %0d", r, probe[r][0]));
         if (cyc - exit_at[r] < WAIT_MOD && exit_at[r] > mpr_since[r])
           fail($sformatf("rank %0d released %0d clocks after the MPR exit", r, cyc - exit_at[r]));
@@ -417,6 +421,40 @@ module tb_drift;
       mrd_valid <= 1'b1;
       mrd_data  <= '0;
       mrd_dbi_n <= '1;
+    end
+  end
+
+  // ==========================================================================
+  // Settle wait before the MPR exit
+  // ==========================================================================
+  // Every MPR exit that follows a PROBE write to 0 must come TRN_WAIT1.SETTLE
+  // clocks or more after that write's handshake. Only the first short exit is
+  // reported as an error; the rest are counted.
+  longint zero_at[RANKS];
+  bit     zero_open[RANKS];
+  int     settle_checks;
+  int     settle_short;
+  longint settle_min_gap = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && m_tap_valid && m_tap_ready && m_tap_kind == KIND_PROBE && m_tap_value == 0) begin
+      zero_at[m_tap_rank]   = cyc;
+      zero_open[m_tap_rank] = 1;
+    end
+    if (rst_n && m_mnt_valid && m_mnt_ready && m_mnt_cmd == `SCD_CMD_MRS && !m_mnt_addr[2]) begin
+      if (zero_open[m_mnt_rank]) begin
+        longint gap;
+        gap = cyc - zero_at[m_mnt_rank];
+        settle_checks++;
+        if (trn_settle >= 40 && (settle_min_gap < 0 || gap < settle_min_gap)) settle_min_gap = gap;
+        if (gap < trn_settle) begin
+          settle_short++;
+          if (settle_short == 1)
+            fail($sformatf("MPR exit of rank %0d %0d clocks after the PROBE write to 0, settle %0d",
+                           m_mnt_rank, gap, trn_settle));
+        end
+      end
+      zero_open[m_mnt_rank] = 0;
     end
   end
 
@@ -449,7 +487,12 @@ module tb_drift;
     int far;
     int aborts_before;
     int entries_before;
+    int exits_before;
+    int checks_before;
+    int probe_zeros;
     longint t0;
+    longint late_request;
+    longint late_take;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
 
@@ -473,6 +516,8 @@ module tb_drift;
     maint_ok = '1;
     maint_abort = '0;
     drift_restart = '0;
+    halt = 1'b0;
+    trn_settle = 8'd4;
     slot_valid = '0;
     slot_cmd = '0;
     slot_rank = '0;
@@ -674,6 +719,98 @@ module tb_drift;
       train_done = 1'b1;
     end
     $display("training start: done");
+
+    // ------------------------------------------------------------------------
+    // Settle time of 60 clocks: the MPR exit of a full measurement and of a
+    // stopped one comes at least 60 clocks after the PROBE write to 0
+    // ------------------------------------------------------------------------
+    @(negedge clk);
+    trn_settle = 8'd60;
+    checks_before = settle_checks;
+    exits_before = exits;
+    t0 = cyc;
+    while (exits < exits_before + 2 && cyc - t0 < 100000) @(posedge clk);
+    if (exits < exits_before + 2) fail("no measurement finished with a settle time of 60");
+    for (int k = 0; k < 2; k++) begin
+      int r;
+      r = k % 2;
+      wait (drift_busy[r] && mpr[r] && (probe[r][0] >= 4 || probe[r][0] <= -4));
+      @(negedge clk);
+      maint_abort[r] = 1'b1;
+      t0 = cyc;
+      while (drift_busy[r] && cyc - t0 < 1000) @(posedge clk);
+      if (drift_busy[r]) fail("drift did not release the rank after maint_abort with a settle time of 60");
+      if (probe[r][0] != 0) fail("PROBE not 0 after maint_abort with a settle time of 60");
+      @(negedge clk);
+      maint_abort[r] = 1'b0;
+    end
+    if (settle_checks < checks_before + 4)
+      fail($sformatf("%0d MPR exits after a PROBE write to 0 with a settle time of 60, expected 4 or more",
+                     settle_checks - checks_before));
+    $display("settle: %0d exits checked, shortest gap %0d clocks, %0d short in the whole test",
+             settle_checks, settle_min_gap, settle_short);
+
+    // ------------------------------------------------------------------------
+    // Halt during a measurement with PROBE away from 0, after the freeze as
+    // the error unit places it: the waiting command is withdrawn, PROBE goes
+    // back to 0, no MPR exit and no RDOFS move, and drift stays idle until
+    // the restart and measures again once training has finished
+    // ------------------------------------------------------------------------
+    @(negedge clk);
+    trn_settle = 8'd4;
+    wait (drift_busy[1] && mpr[1] && probe[1][0] <= -4 && probe[1][0] >= -10);
+    @(negedge clk);
+    freeze = 1'b1;
+    repeat (10) @(negedge clk);
+    value = rdofs_writes;
+    exits_before = exits;
+    entries_before = entries;
+    probe_zeros = 0;
+    halt = 1'b1;
+    t0 = cyc;
+    late_request = 0;
+    late_take = 0;
+    repeat (2000) begin
+      @(posedge clk);
+      if (m_mnt_valid && cyc - t0 > 20 && late_request == 0) late_request = cyc;
+      if (m_tap_valid && m_tap_ready) begin
+        if (m_tap_kind == KIND_PROBE && m_tap_value == 0 && m_tap_rank == 1 && m_tap_lane == 4'hF) probe_zeros++;
+        else fail($sformatf("tap write of kind %0d value %0d under the halt", m_tap_kind, $signed(m_tap_value)));
+      end
+      if (cyc - t0 > 200 && drift_busy != 0 && late_take == 0) late_take = cyc;
+    end
+    if (late_request != 0)
+      fail($sformatf("drift request still offered at cycle %0d, 20 clocks after the halt", late_request));
+    if (late_take != 0) fail($sformatf("drift holds a rank at cycle %0d under the halt", late_take));
+    if (probe_zeros == 0) fail("PROBE not written back to 0 under the halt");
+    for (int l = 0; l < LANES; l++)
+      if (probe[1][l] != 0) fail($sformatf("PROBE of rank 1 lane %0d left at %0d under the halt", l, probe[1][l]));
+    if (exits != exits_before) fail("MPR exit under the halt");
+    if (entries != entries_before) fail("MPR entry under the halt");
+    if (rdofs_writes != value) fail("RDOFS moved under the halt");
+
+    // Restart: devices reset, training clears RDOFS and finishes
+    @(negedge clk);
+    halt = 1'b0;
+    freeze = 1'b0;
+    train_done = 1'b0;
+    for (int r = 0; r < RANKS; r++) begin
+      mpr[r] = 0;
+      for (int l = 0; l < LANES; l++) rdofs[r][l] = 0;
+    end
+    repeat (300) @(posedge clk);
+    if (drift_busy != 0 || entries != entries_before) fail("drift took a rank before training finished");
+    @(negedge clk);
+    train_done = 1'b1;
+    t0 = cyc;
+    while (entries == entries_before && cyc - t0 < 20000) @(posedge clk);
+    if (entries == entries_before) fail("drift did not measure again after the restart");
+    else if (!drift_busy[0]) fail("drift did not start again from rank 0");
+    exits_before = exits;
+    t0 = cyc;
+    while (exits < exits_before + 2 * MEAS && cyc - t0 < 200000) @(posedge clk);
+    if (exits < exits_before + 2 * MEAS) fail("drift rounds did not complete after the restart");
+    $display("halt: done");
 
     if (errors != 0) begin
       $display("TEST tb_drift FAIL: %0d errors", errors);

@@ -53,6 +53,7 @@ module tb_train;
   logic                                 queues_empty;
   logic                                 drift_busy;
   logic                                 drift_tap_valid;
+  logic                                 halt;
   logic [            `SCD_PHASES-1:0]   slot_valid;
   logic [`SCD_PHASES*`SCD_CMD_W-1:0]    slot_cmd;
   logic [            `SCD_PHASES-1:0]   slot_rank;
@@ -94,6 +95,7 @@ module tb_train;
   logic                                 train_busy;
   logic [                  RANKS-1:0]   train_hold;
   logic                                 int_train_fail;
+  logic [                        7:0]   trn_settle;
 
   scd_train #(
       .RANKS(RANKS)
@@ -112,6 +114,7 @@ module tb_train;
       .queues_empty  (queues_empty),
       .drift_busy    (drift_busy),
       .drift_tap_valid(drift_tap_valid),
+      .halt          (halt),
       .slot_valid    (slot_valid),
       .slot_cmd      (slot_cmd),
       .slot_rank     (slot_rank),
@@ -152,7 +155,8 @@ module tb_train;
       .train_done    (train_done),
       .train_busy    (train_busy),
       .train_hold    (train_hold),
-      .int_train_fail(int_train_fail)
+      .int_train_fail(int_train_fail),
+      .trn_settle    (trn_settle)
   );
 
   always #1.25 clk = ~clk;
@@ -736,6 +740,51 @@ module tb_train;
   endtask
 
   // ==========================================================================
+  // Halt monitor
+  // ==========================================================================
+  // The GATE sweep point at which the test halts, the tap writes under the
+  // halt, and the first tap writes and MRS after the restart
+  localparam int HALT_POINT = 20;
+
+  bit     gate_watch;
+  bit     gate_point_hit;
+  int     halt_taps;
+  bit     restart_watch;
+  int     restart_clears;
+  int     restart_kind = -1;
+  int     restart_rank = -1;
+  int     restart_mr = -1;
+  bit     restart_a7;
+
+  always @(posedge clk) begin
+    if (rst_n && m_tap_valid && m_tap_ready) begin
+      if (gate_watch && m_tap_kind == KIND_GATE && m_tap_lane == 4'hF && m_tap_rank == 0
+          && m_tap_value == HALT_POINT)
+        gate_point_hit = 1;
+      if (halt) begin
+        halt_taps++;
+        if (m_tap_kind != KIND_GATE || m_tap_rank != 0)
+          fail($sformatf("tap write of kind %0d to rank %0d under the halt of the GATE step",
+                         m_tap_kind, m_tap_rank));
+      end
+      if (restart_watch && restart_kind < 0) begin
+        if (m_tap_kind == KIND_RDOFS || m_tap_kind == KIND_PROBE) begin
+          restart_clears++;
+          if (m_tap_value != 0) fail("RDOFS or PROBE written to a value other than 0 after the restart");
+        end else begin
+          restart_kind = m_tap_kind;
+          restart_rank = m_tap_rank;
+        end
+      end
+    end
+    if (rst_n && restart_watch && restart_mr < 0 && m_mnt_valid && m_mnt_ready
+        && m_mnt_cmd == `SCD_CMD_MRS) begin
+      restart_mr = {m_mnt_bg[0], m_mnt_ba};
+      restart_a7 = m_mnt_addr[7];
+    end
+  end
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -743,6 +792,12 @@ module tb_train;
     int total;
     int far;
     int code;
+    int fail_before;
+    int int_before;
+    longint halt_at;
+    longint late_request;
+    longint done_seen;
+    longint busy_fell;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
 
@@ -770,6 +825,7 @@ module tb_train;
     queues_empty = 1'b1;
     drift_busy = 1'b0;
     drift_tap_valid = 1'b0;
+    halt = 1'b0;
     trn_reg_wr = 1'b0;
     xreg_addr = '0;
     xreg_wdata = '0;
@@ -1010,6 +1066,112 @@ module tb_train;
     for (int r = 0; r < 2; r++)
       if (in_training_mode(r)) fail("rank left in a training mode after the restart");
     $display("start under traffic: done");
+
+    // ------------------------------------------------------------------------
+    // Halt in the GATE sweep of rank 0, as the error unit signals it after
+    // the freeze: the waiting request is withdrawn, the GATE taps go back to
+    // their stored results with no failure code or interrupt, TRAIN_START is
+    // ignored, and the restart trains again from WLVL
+    // ------------------------------------------------------------------------
+    noise_pct = 0;
+    reset_model();
+    plant_random();
+    for (int l = 0; l < LANES; l++) reg_write(12'h500 + 4 * l, (8'h10 + l) << 8);
+    reg_read(12'h444, fail_before);
+    if (fail_before == 0) fail("no GATE failure code of the earlier run left to keep");
+    int_before = int_count;
+    reg_write(12'h400, 32'h3D);
+    gate_watch = 1;
+    start_training();
+    wait (gate_point_hit);
+    @(negedge clk);
+    freeze = 1'b1;
+    repeat (10) @(negedge clk);
+    halt = 1'b1;
+    halt_at = cyc;
+    late_request = 0;
+    done_seen = 0;
+    busy_fell = 0;
+    repeat (1000) begin
+      @(posedge clk);
+      if (m_mnt_valid && cyc - halt_at > 20 && late_request == 0) late_request = cyc;
+      if (train_done && done_seen == 0) done_seen = cyc;
+      if (!train_busy && busy_fell == 0) busy_fell = cyc;
+    end
+    if (late_request != 0)
+      fail($sformatf("training request still offered at cycle %0d, 20 clocks after the halt", late_request));
+    if (done_seen != 0) fail($sformatf("train_done set under the halt at cycle %0d", done_seen));
+    if (busy_fell == 0) fail("train_busy still set 1000 clocks after the halt");
+    if (halt_taps < LANES) fail($sformatf("%0d tap writes under the halt, the GATE taps not written back", halt_taps));
+    for (int l = 0; l < LANES; l++)
+      if (tap_gate[0][l] != 8'h10 + l)
+        fail($sformatf("GATE tap of lane %0d is %0d under the halt, its stored result is %0d", l,
+                       tap_gate[0][l], 8'h10 + l));
+    reg_read(12'h444, value);
+    if (value != fail_before) fail($sformatf("GATE failure codes %08x changed to %08x by the halt", fail_before, value));
+    if (int_count != int_before) fail("training failure interrupt raised by the halted step");
+    reg_read(12'h420, value);
+    if (value[1:0] != 2'b00) fail($sformatf("TRN_STATUS %08x under the halt", value));
+
+    // TRAIN_START while halted
+    total = tap_writes;
+    value = mrs_count;
+    @(negedge clk);
+    train_start = 1'b1;
+    @(negedge clk);
+    train_start = 1'b0;
+    repeat (500) begin
+      @(posedge clk);
+      if (train_busy || m_mnt_valid) begin
+        fail("TRAIN_START taken while halted");
+        break;
+      end
+    end
+    if (tap_writes != total) fail("tap write after TRAIN_START while halted");
+
+    // Restart: the devices are reset and initialization runs again
+    @(negedge clk);
+    halt = 1'b0;
+    freeze = 1'b0;
+    init_done = 1'b0;
+    restart_watch = 1;
+    for (int r = 0; r < RANKS; r++) begin
+      dev[r].wlvl = 0;
+      dev[r].mpr = 0;
+      dev[r].pda = 0;
+      dev[r].vref_train = 0;
+      dev[r].open = 0;
+      dev[r].gap = 0;
+      for (int l = 0; l < LANES; l++) begin
+        dev[r].vref[l] = mr_copy[r][6] & 6'h3F;
+        dev[r].vref_now[l] = dev[r].vref[l];
+      end
+    end
+    repeat (50) begin
+      @(posedge clk);
+      if (train_busy || m_mnt_valid || m_tap_valid) begin
+        fail("training active during the re-initialization");
+        break;
+      end
+    end
+    if (tap_writes != total) fail("tap write during the re-initialization");
+    @(negedge clk);
+    init_done = 1'b1;
+    repeat (5) @(posedge clk);
+    if (!train_busy) fail("boot training did not start after the restart");
+    wait_done(1500000);
+    if (restart_clears != 4) fail($sformatf("%0d RDOFS and PROBE clears before the first step, expected 4", restart_clears));
+    if (restart_kind != KIND_WLVL || restart_rank != 0)
+      fail($sformatf("first step after the restart wrote kind %0d to rank %0d, expected WLVL on rank 0",
+                     restart_kind, restart_rank));
+    if (restart_mr != 1 || !restart_a7) fail($sformatf("first MRS after the restart to MR%0d", restart_mr));
+    for (int l = 0; l < LANES; l++)
+      if (tap_gate[0][l] != (gate_eye[0][l].lo + gate_eye[0][l].hi) / 2)
+        fail($sformatf("GATE lane %0d tap %0d after the restart, centre %0d", l, tap_gate[0][l],
+                       (gate_eye[0][l].lo + gate_eye[0][l].hi) / 2));
+    reg_read(12'h444, value);
+    if (value != 0) fail($sformatf("GATE failure codes %08x after the restart with clean eyes", value));
+    $display("halt: done");
     if (errors != 0) begin
       $display("TEST tb_train FAIL: %0d errors", errors);
     end else begin
