@@ -98,14 +98,7 @@ module scd_train_result (
       mnt_pda_reg  <= 1'b0;
       pda_mask_reg <= {`SCD_DQ_BYTES{1'b0}};
     end else begin
-      // A halted step writes back every result of its own kind
-      if (halt_take) begin
-        index_reg    <= 7'd0;
-        res_lane_reg <= 4'd0;
-        res_bit_reg  <= 3'd0;
-        res_sel_reg  <= step;
-        vref_ok_reg  <= 9'd0;
-      end else if (!restart_take) begin
+      if (!restart_take) begin
         case (state)
           ST_IDLE: begin
             if (apply_taken != 2'b00) begin
@@ -192,6 +185,15 @@ module scd_train_result (
 
           default: ;
         endcase
+      end
+
+      // A halted step writes back every result of its own kind
+      if (halt_take) begin
+        index_reg    <= 7'd0;
+        res_lane_reg <= 4'd0;
+        res_bit_reg  <= 3'd0;
+        res_sel_reg  <= step;
+        vref_ok_reg  <= 9'd0;
       end
 
       if (mnt_fire || restart_take || halt_take) begin

@@ -428,12 +428,13 @@ module tb_drift;
   // Settle wait before the MPR exit
   // ==========================================================================
   // Every MPR exit that follows a PROBE write to 0 must come TRN_WAIT1.SETTLE
-  // clocks or more after that write's handshake. Only the first short exit is
-  // reported as an error; the rest are counted.
+  // clocks or more after that write's handshake. The first short exit at
+  // each settle time is reported as an error, and the rest are counted.
   longint zero_at[RANKS];
   bit     zero_open[RANKS];
   int     settle_checks;
   int     settle_short;
+  int     settle_reported = -1;
   longint settle_min_gap = -1;
 
   always @(posedge clk) begin
@@ -449,9 +450,11 @@ module tb_drift;
         if (trn_settle >= 40 && (settle_min_gap < 0 || gap < settle_min_gap)) settle_min_gap = gap;
         if (gap < trn_settle) begin
           settle_short++;
-          if (settle_short == 1)
+          if (settle_reported != trn_settle) begin
+            settle_reported = trn_settle;
             fail($sformatf("MPR exit of rank %0d %0d clocks after the PROBE write to 0, settle %0d",
                            m_mnt_rank, gap, trn_settle));
+          end
         end
       end
       zero_open[m_mnt_rank] = 0;
