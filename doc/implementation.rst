@@ -220,6 +220,30 @@ it set goes to ``ST_EXIT`` with ``redo_reg`` set, and the wait after that
 exit returns to ``ST_PREA`` in place of ``ST_RESULT`` or ``ST_PAUSE``. The
 VREF step is left out, because VREFDQ training mode takes a PREA.
 
+Results are stored at the end of the last sweep of a step, or of the write
+centering part of the VREF step (``sweep_last``). Each tracker of
+``scd_train_win`` has a ``hold`` input, and ``scd_train_sweep`` holds the
+trackers of the lanes and bits already accepted through the later sweeps
+and restarts of the step, so their results are still there at the last
+sweep. The failure codes of the step are replaced in the same clock rather
+than cleared when the step starts. A step that ends early therefore leaves
+TRN_LANE, TRN_RDQ and TRN_FAIL as they were before it.
+
+The halt reaches training and drift as ``halt``, which ``scd_top`` drives
+from ``err_flush`` or ``err_close``. It rises only after the freeze, so the
+bank unit never sees the requests that the two units then withdraw.
+``scd_train_seq`` takes the halt (``halt_take``) in any state of an open
+step once no tap write is open. It drops its request, clears the mode,
+pause, redo, restart and retry state, and walks every result of the step's
+kind through ``ST_RESULT`` with ``halting_reg`` set, as it does for failed
+lanes. A halt in ``ST_CLEAR``, ``ST_NEXT`` or ``ST_ADVANCE`` has no step
+taps to restore. ``ST_HALTED`` follows, with TRAIN_BUSY and TRAIN_DONE
+clear, step WLVL and rank 0, until ``halt`` falls in the clock after
+``init_restart``. The rise of ``init_done`` at the end of the
+re-initialization then starts boot training. A start request pending at the
+halt is dropped, and the register unit ignores CTRL.TRAIN_START while
+``halted`` is high.
+
 7 Read Return Pipeline
 ======================
 
@@ -928,3 +952,17 @@ rank in MPR mode from the clock in which the entry MRS is placed. The
 register keeps the hold off the column pick path, which starts at
 ``rank_hold`` (section 4). The wait after the exit is the larger of tMOD
 in clocks and 16 clocks (``EXIT_HOLD``).
+
+Every PROBE write to 0 in ``ST_ZERO`` is followed by a wait of
+TRN_WAIT1.SETTLE clocks (``trn_settle`` from ``scd_train``) before the
+state that comes next, which is the MPR exit, the PREA of a restart or the
+release. The exit MRS is offered SETTLE + 2 clocks after the tap handshake
+at the earliest. The PROBE steps of the walk keep DRIFT_CFG1.SETTLE.
+
+A halt is taken (``halt_now``) once no tap write is open. Drift clears its
+round, measurement, stop, restart and refresh wait state and goes to
+``ST_HALT``. If it holds a rank, it writes PROBE to 0 on every lane of that
+rank and releases it with ``mpr_on_reg`` cleared, because the devices are
+reset by the restart. It places no MPR exit and writes no RDOFS. It returns
+to ``ST_IDLE`` when ``halt`` falls, and ``ST_IDLE`` waits for
+``train_done``, which the restart has cleared.

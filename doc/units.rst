@@ -99,8 +99,9 @@ training (section 15).
 Each maintenance source drives one request (``mnt_valid``, command, rank,
 bank group, bank, address, tag) and holds it until ``mnt_ready``, which the
 bank unit drives combinationally in the clock it places the command. The
-one exception is drift, which withdraws a waiting request on
-``drift_restart`` (section 15). Sources
+exceptions are drift, which withdraws a waiting request on
+``drift_restart`` (section 15), and training and drift, which withdraw
+theirs once a halt has taken over (section 12). Sources
 are served in the priority order error recovery, initialization, urgent
 refresh (``mnt_ref_urgent``), training, drift, scheduler candidates, and
 refresh that is not urgent. At most one maintenance command is placed per
@@ -402,7 +403,16 @@ Signal              Meaning
                     unit restarts from the PHY step with a DRAM reset.
 ``halted``          Level. The AXI ports answer every new burst with
                     SLVERR, as an illegal burst, and the register unit
-                    lets a pending apply hold no grant.
+                    lets a pending apply hold no grant and ignores
+                    CTRL.TRAIN_START.
+``halt``            Level, ``err_flush`` or ``err_close``, to training
+                    and drift. Both withdraw their maintenance request,
+                    let an open tap write finish and place nothing more.
+                    Training writes the taps of an open step back from
+                    its result registers and drops ``train_busy``, and
+                    drift writes PROBE to 0 on the rank it holds and
+                    drops ``drift_busy``. Both stay idle until ``halt``
+                    falls.
 ==================  =====================================================
 
 ``dram_reset_n`` low also resets the error unit's command history, because
@@ -514,6 +524,10 @@ already queued have been issued (``queues_empty``). Only then does training
 write RDOFS and PROBE to 0. There is no deadlock, because the drift hold
 stops only the scheduler, and the MPR exit goes through drift's own
 maintenance source.
+
+Training passes TRN_WAIT1.SETTLE to drift on ``trn_settle``. Drift waits
+that many clocks from the handshake of every PROBE write to 0 before its
+MPR exit.
 
 A ``train_restart`` is taken in the states of a sweep, in the result write,
 in the per-device VREFDQ writes and in the waits that return to them, once

@@ -120,7 +120,11 @@ tb_train        every step on both ranks with random eyes, 10 percent noise,
                 a refresh pause and a restart, every window rule and
                 failure code, failed lanes restored, firmware apply, a
                 start that waits for the queues, the drift hold and a drift
-                tap write
+                tap write, a halt in the GATE sweep (request withdrawn,
+                GATE taps back at their stored results, failure codes and
+                interrupt unchanged, BUSY and DONE clear, TRAIN_START
+                ignored) and the restart that follows, which clears RDOFS
+                and PROBE and trains again from WLVL on rank 0
 tb_drift        a slow ramp with 10 percent noise, each RDOFS move checked
                 against the centres and medians of the sweeps the stand-in
                 returned, ``maint_abort`` during a measurement, ``maint_ok``
@@ -128,7 +132,12 @@ tb_drift        a slow ramp with 10 percent noise, each RDOFS move checked
                 the hold limit that waits for ``maint_ok`` to fall, three
                 training starts during a measurement with PROBE 6 or more
                 taps from 0, each writing PROBE to 0 before the MPR exit
-                and the release
+                and the release, every MPR exit at least TRN_WAIT1.SETTLE
+                clocks after the PROBE write to 0 (4 clocks, and 60 for
+                full and stopped measurements), a halt with PROBE between
+                -10 and -4 (request withdrawn, PROBE back to 0, no MPR
+                exit, no RDOFS move, no rank taken) and the rounds after
+                the restart
 tb_ecc_log      per-source counts, first and last entries, clears in the
                 clock of an event, threshold, saturation, both builds
 tb_scrub        full passes with one and two ranks on a scattered map,
@@ -582,6 +591,28 @@ data sample outside the eye. ``tb_drift`` with its new training start case
 fails on the RTL before the change at cycle 262,233 (MPR mode left with
 PROBE at -12, then the rank released with PROBE at -12). Neither was run in
 the minimal build, which has no drift.
+
+The halt and settle cases of ``tb_train`` and ``tb_drift`` were run, at
+seed 1, on the RTL before the halt change with only its new ports added
+(``halt`` unused, ``trn_settle`` taken from TRN_WAIT1) and with the
+checkers of that RTL. Their results are given in the following table.
+
+===========  ==========================================  ==================
+Test         Result before the change                    Tree
+===========  ==========================================  ==================
+tb_train     request still offered at cycle 195,218,     passes
+             20 clocks after the halt, then BUSY still
+             set, no GATE tap written back (lane 0 at
+             20, stored 16), the GATE codes 0x000200C0
+             cleared, TRN_STATUS 0x15 and TRAIN_START
+             taken under the halt
+tb_drift     MPR exit 3 clocks after the PROBE write to  passes, shortest
+             0 at cycle 20,739 (settle 4) and 2 clocks   gap 62 clocks at
+             after it at cycle 268,163 (settle 60),      settle 60
+             request still offered at cycle 271,132
+             under the halt, the rank still held and
+             PROBE left at -10
+===========  ==========================================  ==================
 
 4 Targets
 =========
