@@ -1560,7 +1560,7 @@ the new line number and text. ``run.sh ID...`` runs only the named rows.
 7.3 Results
 -----------
 
-The table holds 97 rows, M01 to M102 without M17, M56, M69, M97 and M101.
+The table holds 99 rows, M01 to M104 without M17, M56, M69, M97 and M101.
 M56 left it because it does not build (a zero-width timer in the extra
 generate pass), and M69 because its line is gone. M87 was drawn with seed
 2026122101 on ``scd_err_halt.v``, the file of the channel halt, with the
@@ -1568,7 +1568,7 @@ error unit test (``draw.sh 2026122101 1 unit/err rtl/err/scd_err_halt.v``),
 and M88 with seed 88 on ``scd_bank_run.v``, the file of the read run limit,
 with the bank unit test. The results of one run of ``make mutants`` (bash
 .ci/run on the tree before M87 was drawn), of ``run.sh M87`` and ``run.sh
-M88``, and of ``run.sh`` on each row from M89 to M102 are listed in the
+M88``, and of ``run.sh`` on each row from M89 to M104 are listed in the
 following table.
 
 ==========  ====  ======  ==========  =========
@@ -1584,13 +1584,23 @@ refresh_pm  3     3       0           0
 init        2     2       0           0
 regs        5     5       0           0
 err         9     8       1           0
-train       10    9       1           0
-drift       2     1       1           0
+train       11    10      1           0
+drift       3     2       1           0
 wcrc        2     2       0           0
 ecc_log     2     2       0           0
 scrub       2     2       0           0
-Total       97    87      10          0
+Total       99    89      10          0
 ==========  ====  ======  ==========  =========
+
+M103 and M104 were written by hand on the halt and settle logic rather
+than drawn. M103 leaves ``halting_reg`` clear when a halt is taken, so the
+halted step continues through the normal result write, and ``tb_train``
+kills it at cycle 196,196 (``train_busy`` still set 1,000 clocks after the
+halt, no GATE tap written back). M104 waits DRIFT_CFG1.SETTLE in place of
+TRN_WAIT1.SETTLE after the PROBE write to 0, and ``tb_drift`` kills it at
+cycle 269,638 (MPR exit 6 clocks after the PROBE write, settle 60). Both
+were run with ``run.sh M103 M104`` (JOBS=1, 147 CPU-seconds of builds and
+14 of runs).
 
 M101 does not build for the same reason as M56. It was the only candidate
 line of ``scd_bank_timer_array.v``, which therefore has no row. M97 delays

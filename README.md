@@ -137,12 +137,13 @@ with no mismatch. `make coverage` last
 reported 94.3 % of the RTL's line points and 98.0 % of its branch points,
 and all 69 cover points of the test plan hit, on the tree before the read
 run limit. After the run above it reported no figure, because the failing
-`qos_urgent` run left no coverage data. Of the 97 deliberate test bugs
-of the mutant table, 87 are killed by their unit tests and the Yosys
-equivalence passes prove the other 10 equivalent (`make mutants` on this
-tree, JOBS=4, 21 min 21 s wall and 80 CPU-minutes, with M57 proved by
-`equiv.sh` alone after its script was given the read run module); none is
-waived.
+`qos_urgent` run left no coverage data. Of the 99 deliberate test bugs
+of the mutant table, 89 are killed by their unit tests and the Yosys
+equivalence passes prove the other 10 equivalent; none is waived. The
+figures of `make mutants` (JOBS=4, 21 min 21 s wall and 80 CPU-minutes,
+with M57 proved by `equiv.sh` alone after its script was given the read
+run module) are from the tree before the training and drift halt, whose
+rows M103 and M104 were run alone with `run.sh`.
 
 `make formal` runs six SymbiYosys proof tasks at two banks per group and
 four read and four write entries. Every task is bounded at the depth given.
