@@ -120,7 +120,11 @@ tb_train        every step on both ranks with random eyes, 10 percent noise,
                 a refresh pause and a restart, every window rule and
                 failure code, failed lanes restored, firmware apply, a
                 start that waits for the queues, the drift hold and a drift
-                tap write
+                tap write, a halt in the GATE sweep (request withdrawn,
+                GATE taps back at their stored results, failure codes and
+                interrupt unchanged, BUSY and DONE clear, TRAIN_START
+                ignored) and the restart that follows, which clears RDOFS
+                and PROBE and trains again from WLVL on rank 0
 tb_drift        a slow ramp with 10 percent noise, each RDOFS move checked
                 against the centres and medians of the sweeps the stand-in
                 returned, ``maint_abort`` during a measurement, ``maint_ok``
@@ -128,7 +132,12 @@ tb_drift        a slow ramp with 10 percent noise, each RDOFS move checked
                 the hold limit that waits for ``maint_ok`` to fall, three
                 training starts during a measurement with PROBE 6 or more
                 taps from 0, each writing PROBE to 0 before the MPR exit
-                and the release
+                and the release, every MPR exit at least TRN_WAIT1.SETTLE
+                clocks after the PROBE write to 0 (4 clocks, and 60 for
+                full and stopped measurements), a halt with PROBE between
+                -10 and -4 (request withdrawn, PROBE back to 0, no MPR
+                exit, no RDOFS move, no rank taken) and the rounds after
+                the restart
 tb_ecc_log      per-source counts, first and last entries, clears in the
                 clock of an event, threshold, saturation, both builds
 tb_scrub        full passes with one and two ranks on a scattered map,
@@ -582,6 +591,28 @@ data sample outside the eye. ``tb_drift`` with its new training start case
 fails on the RTL before the change at cycle 262,233 (MPR mode left with
 PROBE at -12, then the rank released with PROBE at -12). Neither was run in
 the minimal build, which has no drift.
+
+The halt and settle cases of ``tb_train`` and ``tb_drift`` were run, at
+seed 1, on the RTL before the halt change with only its new ports added
+(``halt`` unused, ``trn_settle`` taken from TRN_WAIT1) and with the
+checkers of that RTL. Their results are given in the following table.
+
+===========  ==========================================  ==================
+Test         Result before the change                    Tree
+===========  ==========================================  ==================
+tb_train     request still offered at cycle 195,218,     passes
+             20 clocks after the halt, then BUSY still
+             set, no GATE tap written back (lane 0 at
+             20, stored 16), the GATE codes 0x000200C0
+             cleared, TRN_STATUS 0x15 and TRAIN_START
+             taken under the halt
+tb_drift     MPR exit 3 clocks after the PROBE write to  passes, shortest
+             0 at cycle 20,739 (settle 4) and 2 clocks   gap 62 clocks at
+             after it at cycle 268,163 (settle 60),      settle 60
+             request still offered at cycle 271,132
+             under the halt, the rank still held and
+             PROBE left at -10
+===========  ==========================================  ==================
 
 4 Targets
 =========
@@ -1529,7 +1560,7 @@ the new line number and text. ``run.sh ID...`` runs only the named rows.
 7.3 Results
 -----------
 
-The table holds 97 rows, M01 to M102 without M17, M56, M69, M97 and M101.
+The table holds 99 rows, M01 to M104 without M17, M56, M69, M97 and M101.
 M56 left it because it does not build (a zero-width timer in the extra
 generate pass), and M69 because its line is gone. M87 was drawn with seed
 2026122101 on ``scd_err_halt.v``, the file of the channel halt, with the
@@ -1537,7 +1568,7 @@ error unit test (``draw.sh 2026122101 1 unit/err rtl/err/scd_err_halt.v``),
 and M88 with seed 88 on ``scd_bank_run.v``, the file of the read run limit,
 with the bank unit test. The results of one run of ``make mutants`` (bash
 .ci/run on the tree before M87 was drawn), of ``run.sh M87`` and ``run.sh
-M88``, and of ``run.sh`` on each row from M89 to M102 are listed in the
+M88``, and of ``run.sh`` on each row from M89 to M104 are listed in the
 following table.
 
 ==========  ====  ======  ==========  =========
@@ -1553,18 +1584,28 @@ refresh_pm  3     3       0           0
 init        2     2       0           0
 regs        5     5       0           0
 err         9     8       1           0
-train       10    9       1           0
-drift       2     1       1           0
+train       11    10      1           0
+drift       3     2       1           0
 wcrc        2     2       0           0
 ecc_log     2     2       0           0
 scrub       2     2       0           0
-Total       97    87      10          0
+Total       99    89      10          0
 ==========  ====  ======  ==========  =========
 
 M91 was drawn on the count decrement of the release queue in
 ``scd_datapath_tag_line.v``. That queue is now an ``scd_fifo``, so the row
 follows the same decrement into ``scd_fifo.v`` and keeps the data path
 test.
+
+M103 and M104 were written by hand on the halt and settle logic rather
+than drawn. M103 leaves ``halting_reg`` clear when a halt is taken, so the
+halted step continues through the normal result write, and ``tb_train``
+kills it at cycle 196,196 (``train_busy`` still set 1,000 clocks after the
+halt, no GATE tap written back). M104 waits DRIFT_CFG1.SETTLE in place of
+TRN_WAIT1.SETTLE after the PROBE write to 0, and ``tb_drift`` kills it at
+cycle 269,638 (MPR exit 6 clocks after the PROBE write, settle 60). Both
+were run with ``run.sh M103 M104`` (JOBS=1, 147 CPU-seconds of builds and
+14 of runs).
 
 M101 does not build for the same reason as M56. It was the only candidate
 line of ``scd_bank_timer_array.v``, which therefore has no row. M97 delays
