@@ -1149,7 +1149,9 @@ way completes, and no MPR exit, mode exit or other command of the step or
 measurement is placed, because the restart resets the devices. The tap
 port reaches the PHY only, so training then writes the taps of the step
 back to their stored results from before the step, and drift writes PROBE
-back to 0 on every lane of its rank. The ended step raises no
+back to 0 on every lane of its rank. In the VREF step the WDQ results of
+write centering are stored when write centering ends, before the VREFDQ
+sweep, so a halt after that point writes those results back. The ended step raises no
 INT_STATUS.TRAIN_FAIL and changes no TRN_FAIL code, and the ended
 measurement moves no RDOFS tap. An ended training run clears
 STATUS.TRAIN_BUSY and leaves STATUS.TRAIN_DONE clear, and both units stay
