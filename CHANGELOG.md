@@ -1,0 +1,52 @@
+# Changelog
+
+## 1.0
+
+First release of Scolecite-DMC, a DDR4-3200 memory controller for one
+72-bit channel of x8 devices with one or two ranks, four AXI4 ports and a
+1:4 DFI 4.0 PHY interface.
+
+### Features
+
+- Four AXI4 ports with 256-bit data, 32 reads and 32 writes outstanding
+  each, reads returned in per-ID order, illegal bursts answered with SLVERR.
+- QoS arbiter with per-port weights and an urgent bypass, programmable
+  address map with bank XOR.
+- Scheduler with 64 read and 48 write entries: first-ready oldest-first,
+  age cap, open page with timeout, write drain watermarks, same-line
+  ordering and write-to-read forwarding.
+- Bank timing for every DDR4 timing register, bank groups, tFAW, rank
+  switch gaps, 2N gear-down, the 5-CK write burst with write CRC, and a
+  bound of 12 back-to-back reads per run.
+- Refresh with postponement and pull-in, 2x and 4x fine-granularity
+  refresh, ZQCS, power-down and self-refresh.
+- Power-up sequence, mode-register writes from software, per-DRAM
+  addressability and rank-1 address mirroring.
+- SECDED ECC with read-modify-write and poison, read and write DBI, and DM
+  in the minimal build.
+- CA parity and BL10 write CRC, ALERT_n filtering, command history, and
+  replay of the parity or CRC window with scheduler rollback.
+- Read return checking against the read schedule, with discard, re-issue
+  and SLVERR after the retry limit.
+- Software recovery: channel halt by CTRL.ABANDON that ends every open
+  request, training and drift, and re-initialization with a DRAM reset by
+  CTRL.INIT_START.
+- Training (write leveling, read gate, per-bit read deskew, VREFDQ with
+  write centering) and drift tracking of the read capture point, both off
+  after reset.
+- Shadow registers applied at a safe point, interrupts, ECC error logs and a
+  patrol scrubber; C register header in `sw/`.
+
+### Limits of this release
+
+- Random 2:1 traffic on one rank reaches 42.9 % of the data bus against
+  the 55 % target (`target_random`); tFAW bounds it at 47.1 %.
+- Weighted shares of the arbiter hold for saturating bursts
+  (`qos_weights_burst`) but not for single-line reads that do not keep the
+  ports waiting (`qos_weights`).
+- The software recovery halts and re-initializes the whole channel, so
+  memory content of both ranks is lost.
+- The whole design is synthesized but not laid out; units are laid out one
+  by one, and several are layout misses (README, Release 1.0).
+
+`dv/known_issues.txt` lists every miss and open check with its reason.
