@@ -242,6 +242,12 @@ drift_exit_parity        default  parity errors on the drift MPR exit with
 drift_train_stop         default  training started during a drift
                                   measurement with PROBE far from 0 and
                                   reads of the rank queued
+drift_settle_long        default  drift measurements stopped with PROBE far
+                                  from 0 and reads of the rank queued, at a
+                                  TRN_WAIT1.SETTLE of 60 clocks that the PHY
+                                  model takes in full: the MPR exit waits
+                                  SETTLE from the PROBE handshake, and no read
+                                  is sampled before PROBE is back at 0
 train_rd_fault_gate      both     a read word dropped in the GATE sweep
 train_rd_fault_deskew    both     a read word dropped in the DESKEW sweep
 axi_id_order             both     a slow ID does not hold back another ID
@@ -286,6 +292,15 @@ dev_alert_stuck          both     a device holding ALERT_n low until reset,
 dev_rd_fatal             both     every read word dropped until reset,
                                   SLVERR, RD_FATAL masked and cleared,
                                   INIT_START with reads retrying
+dev_halt_train           both     ABANDON in a GATE sweep and INIT_START in
+                                  a VREF sweep: the step places no further
+                                  command, its taps return to their stored
+                                  results, no failure is recorded, and boot
+                                  training runs again from its first step
+dev_halt_drift           default  INIT_START during a drift measurement, with
+                                  training on and off after the restart: no
+                                  MPR exit, PROBE back at 0, RDOFS kept, and
+                                  drift measures again after training
 maint_pda_resend         default  parity error on a software PDA MRS, then
                                   PDA_MASK written before the recovery ends
 maint_redo_two           default  parity errors on two software mode

@@ -409,6 +409,7 @@ module scd_tb #(
 `include "scd_tb_tests_read.svh"
 `include "scd_tb_tests_maint.svh"
 `include "scd_tb_tests_dev.svh"
+`include "scd_tb_tests_halt.svh"
 `include "scd_tb_tests_soak.svh"
 
   initial begin

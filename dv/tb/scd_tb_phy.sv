@@ -364,6 +364,12 @@ module scd_tb_phy #(
         rd_eye_t e;
         e = dram.rd_eye[first_beat & ~64'd1];
         dram.rd_eye.delete(first_beat & ~64'd1);
+        scd_tb_eye::get().apply_due(c);
+        if (!e.mpr && !e.vref) begin
+          string why;
+          why = scd_tb_eye::get().probe_fault(e.rank);
+          if (why != "") env.error($sformatf("PHY: read burst of rank %0d sampled with %s", e.rank, why));
+        end
         eye_flips = scd_tb_eye::get().read_flips(e.rank, e.mpr, !e.vref, e.vref);
       end
       if (dram.errm.rd_rank.exists(first_beat & ~64'd1)) begin

@@ -25,22 +25,8 @@ module scd_tb_phy_train (
   import scd_tb_ddr4_pkg::*;
   import scd_tb_train_pkg::*;
 
-  typedef struct {
-    longint due;
-    int     rank;
-    int     lane;
-    int     bit_index;
-    int     kind;
-    int     value;
-  } tap_pend_t;
-
   scd_tb_env   env;
   scd_tb_eye   eye;
-  tap_pend_t   pend[$];
-
-  // A tap takes effect this many clocks after its handshake, inside the
-  // settle time that the training unit waits.
-  int          apply_delay;
   int          ready_pct;
   int          cap_lat_lo;
   int          cap_lat_hi;
@@ -58,7 +44,6 @@ module scd_tb_phy_train (
   initial begin
     env         = scd_tb_env::get();
     eye         = scd_tb_eye::get();
-    apply_delay = 2;
     ready_pct   = 100;
     cap_lat_lo  = 2;
     cap_lat_hi  = 8;
@@ -66,6 +51,9 @@ module scd_tb_phy_train (
     cap_valid   = 1'b0;
     cap_dq      = '0;
     cap_dqs     = '0;
+    // The PHY's settle time, at the reset TRN_WAIT1.SETTLE unless given
+    if ($value$plusargs("tap_settle_delay=%d", eye.apply_delay))
+      env.note($sformatf("PHY: taps take effect %0d clocks after their handshake", eye.apply_delay));
   end
 
   // ==========================================================================
@@ -73,26 +61,15 @@ module scd_tb_phy_train (
   // ==========================================================================
   always @(posedge clk) begin
     if (!env.dut_reset_seen) begin
-      pend.delete();
+      eye.pend.delete();
     end else begin
       if (tap_valid && tap_ready) begin
-        tap_pend_t t;
-        t.due       = env.cycle + apply_delay;
-        t.rank      = tap_rank;
-        t.lane      = tap_lane;
-        t.bit_index = tap_bit;
-        t.kind      = tap_kind;
-        t.value     = tap_value;
-        pend.push_back(t);
+        eye.take_tap(env.cycle, tap_rank, tap_lane, tap_bit, tap_kind, tap_value);
         n_taps++;
         if ($isunknown({tap_rank, tap_lane, tap_bit, tap_kind, tap_value}))
           env.error("PHY: tap write with unknown fields");
       end
-      while (pend.size() > 0 && pend[0].due <= env.cycle) begin
-        tap_pend_t t;
-        t = pend.pop_front();
-        eye.set_tap(t.rank, t.lane, t.bit_index, t.kind, t.value);
-      end
+      eye.apply_due(env.cycle);
     end
     eye.step_drift(env.cycle);
     tap_ready <= env.coin(ready_pct);
@@ -118,6 +95,7 @@ module scd_tb_phy_train (
         cap_dqs   <= cap_dqs_next;
       end
       if (cap_req) begin
+        eye.apply_due(env.cycle);
         if (cap_open) env.error("PHY: capture request while another is open");
         if ($isunknown({cap_rank, cap_kind})) env.error("PHY: capture request with unknown fields");
         take_sample(cap_rank, cap_kind);

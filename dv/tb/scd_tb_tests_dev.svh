@@ -160,8 +160,10 @@
 
   // CTRL.ABANDON: the channel halts, every open request ends, and no command
   // reaches the devices until the re-initialization. A read and a write taken
-  // while the channel is halted end with SLVERR.
-  task automatic dev_abandon(input string what);
+  // while the channel is halted end with SLVERR. The halt takes over once no
+  // read is outstanding, so a caller whose own reads may still be out counts
+  // commands from grace_ck after STATUS.HALTED.
+  task automatic dev_abandon(input string what, input longint grace_ck = 0);
     bit [31:0] v;
     longint t_halt;
     int lost, good, n_cmd;
@@ -183,6 +185,7 @@
     drain();
     dev_check_ended(dev_list, lost, good);
     env.note($sformatf("%s: %0d requests ended, %0d reads SLVERR, %0d reads OKAY", what, dev_list.size(), lost, good));
+    t_halt += grace_ck;
     n_cmd = 0;
     for (int k = 0; k < env.cfg.ranks(); k++)
       n_cmd += count_cmds(k, DEV_RD, t_halt) + count_cmds(k, DEV_WR, t_halt) + count_cmds(k, DEV_ACT, t_halt) +
@@ -194,8 +197,10 @@
   endtask
 
   // CTRL.INIT_START again: the devices are reset and initialized, boot
-  // training follows, and the memory content is lost.
-  task automatic dev_reinit(input string what, input bit start = 1);
+  // training follows, and the memory content is lost. A VREF step sets MR6
+  // A5:A0 of every device to its own trained value, so mr6_mask then leaves
+  // those bits to the caller.
+  task automatic dev_reinit(input string what, input bit start = 1, input bit [17:0] mr6_mask = '1);
     bit [31:0] v;
     env.mem.clear();
     if (start) begin
@@ -208,7 +213,7 @@
     for (int r = 0; r < env.cfg.ranks(); r++)
       if (!dram.init_complete(r)) env.error($sformatf("INIT_DONE set before rank %0d saw its ZQCL", r));
     expect_int(`SCD_INT_INIT_DONE, 1'b1, "the re-initialization");
-    check_device_mrs($sformatf("after the re-initialization (%s)", what));
+    check_device_mrs($sformatf("after the re-initialization (%s)", what), mr6_mask);
     env.note($sformatf("%s: channel re-initialized", what));
   endtask
 

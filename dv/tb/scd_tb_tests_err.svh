@@ -91,11 +91,11 @@
   endtask
 
   // Every device of every enabled rank must hold the firmware's opcodes.
-  task automatic check_device_mrs(input string what);
+  task automatic check_device_mrs(input string what, input bit [17:0] mr6_mask = '1);
     for (int r = 0; r < env.cfg.ranks(); r++)
       for (int d = 0; d < 9; d++)
         for (int i = 0; i < 7; i++)
-          if (dram.mr[r][d][i] != env.cfg.mr[r][i])
+          if ((dram.mr[r][d][i] ^ env.cfg.mr[r][i]) & ((i == 6) ? mr6_mask : 18'h3FFFF))
             env.error($sformatf("%s: rank %0d device %0d MR%0d is 0x%05h, firmware wrote 0x%05h",
                                 what, r, d, i, dram.mr[r][d][i], env.cfg.mr[r][i]));
   endtask

@@ -29,6 +29,7 @@ package scd_tb_train_pkg;
 
   typedef struct {
     longint t;
+    longint hs;
     int     rank;
     int     lane;
     int     bit_index;
@@ -91,12 +92,17 @@ package scd_tb_train_pkg;
     tap_rec_t  tap_log[$];
     bit        tap_log_en;
 
+    // tap writes taken by the PHY and not yet applied
+    tap_rec_t  pend[$];
+    int        apply_delay;
+
     function new();
       env       = scd_tb_env::get();
       last_tap  = 63;
       wl_tol    = 4;
       drift_max = 0;
       drift_period = 0;
+      apply_delay = 4;
       clear_taps();
     endfunction
 
@@ -157,7 +163,44 @@ package scd_tb_train_pkg;
       return (v >= 128) ? v - 256 : v;
     endfunction
 
-    function void set_tap(int rank, int lane, int bit_index, int kind, int value);
+    // A write takes effect exactly apply_delay clocks after its handshake,
+    // the latest that the settle time allows. Every user of the taps applies
+    // the due writes first, so the order of the clocked blocks cannot hand a
+    // sample the old value in the clock where the new one is due.
+    function void take_tap(longint cycle, int rank, int lane, int bit_index, int kind, int value);
+      tap_rec_t rec;
+      rec.hs        = cycle;
+      rec.t         = cycle + apply_delay;
+      rec.rank      = rank;
+      rec.lane      = lane;
+      rec.bit_index = bit_index;
+      rec.kind      = kind;
+      rec.value     = value;
+      pend.push_back(rec);
+    endfunction
+
+    function void apply_due(longint cycle);
+      while (pend.size() > 0 && pend[0].t <= cycle) begin
+        tap_rec_t rec;
+        rec = pend.pop_front();
+        set_tap(rec.rank, rec.lane, rec.bit_index, rec.kind, rec.value, rec.hs);
+      end
+    endfunction
+
+    // A data burst must be sampled with PROBE at 0 on every lane of its rank
+    // and with no other PROBE value still on its way. Returns the fault, or
+    // an empty string.
+    function string probe_fault(int rank);
+      for (int l = 0; l < LANES; l++)
+        if (probe[rank][l] != 0) return $sformatf("PROBE %0d on lane %0d", probe[rank][l], l);
+      foreach (pend[i])
+        if (pend[i].kind == KIND_PROBE && pend[i].rank == rank && signed8(pend[i].value) != 0)
+          return $sformatf("a PROBE write of %0d from the handshake at clock %0d not yet applied (due at clock %0d)",
+                           signed8(pend[i].value), pend[i].hs, pend[i].t);
+      return "";
+    endfunction
+
+    function void set_tap(int rank, int lane, int bit_index, int kind, int value, longint hs = -1);
       int lo, hi;
       tap_rec_t rec;
       lo = (lane == ALL) ? 0 : lane;
@@ -168,6 +211,7 @@ package scd_tb_train_pkg;
       if (kind <= KIND_WDQ && value > last_tap)
         env.error($sformatf("PHY: kind %0d tap %0d beyond the delay line end %0d", kind, value, last_tap));
       rec.t = env.cycle;
+      rec.hs = hs;
       rec.rank = rank;
       rec.lane = lane;
       rec.bit_index = bit_index;
