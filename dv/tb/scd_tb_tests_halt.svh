@@ -162,6 +162,25 @@
     return n;
   endfunction
 
+  // Reads taken on AXI after the TRAIN_START write may be granted only once
+  // training has finished, so none of them can end OKAY before the halt.
+  function automatic void halt_no_late_grant(input int first, input longint t_start, input longint t_halt,
+                                             input string what);
+    int n;
+    string first_read;
+    n = 0;
+    for (int i = first; i < dev_list.size(); i++) begin
+      scd_tb_txn t;
+      t = dev_list[i];
+      if (t.write || !t.done || t.t_issue <= t_start || t.t_done >= t_halt) continue;
+      if (t.rresp.size() == 0 || t.rresp[0] != `SCD_RESP_OKAY) continue;
+      if (n == 0) first_read = $sformatf("%s taken at clock %0d and ended at clock %0d", t.describe(), t.t_issue, t.t_done);
+      n++;
+    end
+    halt_check(n == 0, $sformatf("%s: %0d reads taken after the TRAIN_START write at clock %0d ended OKAY before the halt, first %s",
+                                 what, n, t_start, first_read));
+  endfunction
+
   // ==========================================================================
   // Training ended by a halt
   // ==========================================================================
@@ -266,9 +285,8 @@
     halt_train_rec_t prior, later;
     bit [31:0] v;
     bit seen;
-    longint t_write, t_restart, wdq_ck;
-    int lost, good;
-    int wdq_at_init[LANES];
+    longint t_write, t_start, t_restart, wdq_ck;
+    int lost, good, first_late;
     eye = scd_tb_eye::get();
     env.watchdog    = 1500000;
     env.stall_limit = 200000;
@@ -296,15 +314,21 @@
     dev_traffic(0, 48, 50);
     dev_all_taken(4000);
     u_apb.write(`SCD_REG_CTRL, 32'h1 << `SCD_CTRL_TRAIN_START);
-    // Reads of a second batch wait while training runs. Any of them that is
-    // still not taken at the halt ends with SLVERR, as a read may.
+    t_start = env.cycle;
+    first_late = dev_list.size();
+    // Reads of a second batch, and of a third once the GATE sweep runs, wait
+    // while training runs. Any of them still not taken at the halt ends with
+    // SLVERR, as a read may.
     dev_traffic(0, 16, 100);
+    halt_wait_tap(KIND_GATE, 8, 0, 200000);
+    dev_traffic(0, 8, 100);
     halt_wait_tap(KIND_GATE, 24, 0, 200000);
     wait_clocks(env.rnd(0, 8));
     t_write = env.cycle;
     env.note($sformatf("ABANDON in the GATE sweep at clock %0d, GATE tap %0d, %0d requests open", t_write,
                        eye.gate[0][0], env.pending()));
     dev_abandon("training ended in the GATE sweep", 4 * HALT_GRACE);
+    halt_no_late_grant(first_late, t_start, t_write, "GATE sweep ended by ABANDON");
 
     halt_poll(`SCD_STAT_TRAIN_BUSY, 1'b0, 100, seen);
     halt_check(seen, "STATUS.TRAIN_BUSY still set in the halt");
@@ -363,21 +387,30 @@
     dev_traffic(0, 48, 50);
     dev_all_taken(4000);
     u_apb.write(`SCD_REG_CTRL, 32'h1 << `SCD_CTRL_TRAIN_START);
+    t_start = env.cycle;
+    first_late = dev_list.size();
     dev_traffic(0, 16, 100);
+    halt_wait_tap(KIND_WDQ, 8, 1, 200000);
+    dev_traffic(0, 8, 100);
     halt_wait_tap(KIND_WDQ, 30, 1, 200000);
     wait_clocks(env.rnd(0, 8));
     u_apb.write(`SCD_REG_INT_STATUS, 32'h1 << `SCD_INT_INIT_DONE);
     t_write = env.cycle;
     env.note($sformatf("INIT_START in the VREF step at clock %0d, WDQ tap %0d, %0d requests open", t_write,
                        eye.wdq[0][0], env.pending()));
-    // The ended step's taps are judged when the restart has initialized the
-    // devices, before boot training can reach them again.
+    // The ended step is judged when the restart has initialized the devices,
+    // before boot training can reach its taps again.
     wdq_ck = NEVER;
     fork
       begin
         while (!(dram.reset_fall_t > 4 * t_write && dram.init_complete(0))) @(posedge clk);
-        for (int l = 0; l < LANES; l++) wdq_at_init[l] = eye.wdq[0][l];
         wdq_ck = env.cycle;
+        halt_quiet_check(t_write, dram.reset_fall_t, "VREF step ended by INIT_START");
+        for (int l = 0; l < LANES; l++)
+          halt_check(eye.wdq[0][l] == prior.wdq[l],
+                     $sformatf("lane %0d WDQ tap %0d when the restart initialized, stored result %0d from before the step",
+                               l, eye.wdq[0][l], prior.wdq[l]));
+        halt_verdict("the restart's initialization after the VREF step");
       end
     join_none
     u_apb.write(`SCD_REG_CTRL, 32'h1 << `SCD_CTRL_INIT_START);
@@ -385,6 +418,7 @@
     dev_check_ended(dev_list, lost, good);
     env.note($sformatf("INIT_START in the VREF step: %0d requests ended, %0d reads SLVERR, %0d reads OKAY",
                        dev_list.size(), lost, good));
+    halt_no_late_grant(first_late, t_start, t_write, "VREF step ended by INIT_START");
     halt_poll(`SCD_STAT_HALTED, 1'b0, 400, seen);
     halt_check(seen, "STATUS.HALTED not cleared by the restart");
     u_apb.read(`SCD_REG_STATUS, v);
@@ -393,10 +427,6 @@
     dev_reinit("training ended in the VREF step", 0, 18'h3FFC0);
     t_restart = ck_clock(dram.reset_rise_t);
     halt_check(wdq_ck != NEVER, "the restart's initialization was not seen");
-    for (int l = 0; l < LANES; l++)
-      halt_check(wdq_at_init[l] == prior.wdq[l],
-                 $sformatf("lane %0d WDQ tap %0d when the restart initialized, stored result %0d from before the step",
-                           l, wdq_at_init[l], prior.wdq[l]));
     halt_quiet_check(t_write, dram.reset_fall_t, "VREF step ended by INIT_START");
     halt_first_mode(dram.reset_rise_t, "restart after the VREF step");
     halt_train_passed(t_restart, "restart after the VREF step");
@@ -419,8 +449,8 @@
     scd_tb_eye eye;
     bit [31:0] v;
     bit seen;
-    int lost, good, n;
-    int rdofs_before[LANES], rdofs_init[LANES], probe_init[LANES];
+    int lost, good, n, n_init;
+    int rdofs_before[LANES];
     longint t_write, t_init;
     eye = scd_tb_eye::get();
     env.watchdog    = 600000;
@@ -465,15 +495,32 @@
                          eye.probe[0][0], env.pending()));
       t_init = NEVER;
       halt_probe_mpr_en = 0;
+      // The ended measurement is judged as soon as the restart has
+      // initialized the devices, before anything can hide its traces.
       fork
         begin
           while (!(dram.reset_fall_t > 4 * t_write && dram.init_complete(0))) @(posedge clk);
-          for (int l = 0; l < LANES; l++) begin
-            rdofs_init[l] = eye.rdofs[0][l];
-            probe_init[l] = eye.probe[0][l];
-          end
           t_init = env.cycle;
           halt_probe_mpr_en = 1;
+          halt_quiet_check(t_write, dram.reset_fall_t, what);
+          for (int l = 0; l < LANES; l++) begin
+            halt_check(eye.probe[0][l] == 0, $sformatf("%s: lane %0d PROBE %0d when the restart initialized", what, l,
+                                                       eye.probe[0][l]));
+            halt_check(eye.rdofs[0][l] == rdofs_before[l],
+                       $sformatf("%s: lane %0d RDOFS %0d when the restart initialized, %0d at the halt", what, l,
+                                 eye.rdofs[0][l], rdofs_before[l]));
+          end
+          n_init = 0;
+          foreach (eye.tap_log[i])
+            if (eye.tap_log[i].hs >= t_write && eye.tap_log[i].kind == KIND_RDOFS) n_init++;
+          halt_check(n_init == 0, $sformatf("%s: %0d RDOFS writes between the halt and the restart", what, n_init));
+          n_init = 0;
+          foreach (eye.tap_log[i])
+            if (eye.tap_log[i].hs >= t_write + HALT_GRACE && eye.tap_log[i].kind == KIND_PROBE &&
+                eye.tap_log[i].value != 0)
+              n_init++;
+          halt_check(n_init == 0, $sformatf("%s: %0d PROBE writes away from 0 after the halt took over", what, n_init));
+          halt_verdict($sformatf("the restart's initialization (%s)", what));
         end
       join_none
       u_apb.write(`SCD_REG_CTRL, 32'h1 << `SCD_CTRL_INIT_START);
@@ -484,26 +531,8 @@
       halt_check(seen, "STATUS.HALTED not cleared by the restart");
       dev_reinit(what, 0);
 
-      // the ended measurement
-      halt_quiet_check(t_write, dram.reset_fall_t, what);
       halt_check(t_init != NEVER, $sformatf("%s: the restart's initialization was not seen", what));
-      for (int l = 0; l < LANES; l++) begin
-        halt_check(probe_init[l] == 0, $sformatf("%s: lane %0d PROBE %0d when the restart initialized", what, l, probe_init[l]));
-        halt_check(rdofs_init[l] == rdofs_before[l],
-                   $sformatf("%s: lane %0d RDOFS %0d when the restart initialized, %0d at the halt", what, l,
-                             rdofs_init[l], rdofs_before[l]));
-      end
-      n = 0;
-      foreach (eye.tap_log[i])
-        if (eye.tap_log[i].hs >= t_write && eye.tap_log[i].hs < t_init && eye.tap_log[i].kind == KIND_RDOFS) n++;
-      halt_check(n == 0, $sformatf("%s: %0d RDOFS writes between the halt and the restart", what, n));
-      n = 0;
-      foreach (eye.tap_log[i])
-        if (eye.tap_log[i].hs >= t_write + HALT_GRACE && eye.tap_log[i].hs < t_init &&
-            eye.tap_log[i].kind == KIND_PROBE && eye.tap_log[i].value != 0)
-          n++;
-      halt_check(n == 0, $sformatf("%s: %0d PROBE writes away from 0 after the halt took over and before the restart initialized",
-                                   what, n));
+      halt_quiet_check(t_write, dram.reset_fall_t, what);
       halt_check(halt_probe_outside == 0, $sformatf("%s: %s", what, halt_probe_first));
       halt_verdict(what);
 
