@@ -163,7 +163,9 @@
   endfunction
 
   // Reads taken on AXI after the TRAIN_START write may be granted only once
-  // training has finished, so none of them can end OKAY before the halt.
+  // training has finished, so none of them can end OKAY before the halt. A
+  // read taken in the first four clocks after the write is left out, to
+  // allow for the register path to the arbiter.
   function automatic void halt_no_late_grant(input int first, input longint t_start, input longint t_halt,
                                              input string what);
     int n;
@@ -172,7 +174,7 @@
     for (int i = first; i < dev_list.size(); i++) begin
       scd_tb_txn t;
       t = dev_list[i];
-      if (t.write || !t.done || t.t_issue <= t_start || t.t_done >= t_halt) continue;
+      if (t.write || !t.done || t.t_issue <= t_start + 4 || t.t_done >= t_halt) continue;
       if (t.rresp.size() == 0 || t.rresp[0] != `SCD_RESP_OKAY) continue;
       if (n == 0) first_read = $sformatf("%s taken at clock %0d and ended at clock %0d", t.describe(), t.t_issue, t.t_done);
       n++;
