@@ -464,14 +464,15 @@
     u_apb.write(`SCD_REG_INT_ENABLE, 32'h0);
     u_apb.write(`SCD_REG_INT_STATUS, 32'hFFFF_FFFF);
 
-    // RDOFS of four lanes follows a planted offset, so that it stands away
-    // from 0 at each halt.
-    for (int l = 0; l < 4; l++) eye.drift[0][l] = (l % 2 == 0) ? 2 : -2;
-
     for (int round = 0; round < 2; round++) begin
       string what;
       what = (round == 0) ? "drift ended by INIT_START, DESKEW retrained" : "drift ended by INIT_START, training off";
       u_apb.write(TRN_CTRL, (round == 0) ? ((32'h4 << 2) | 32'h1) : 32'h0);
+
+      // RDOFS of four lanes follows a planted offset, so that it stands away
+      // from 0 at the halt. DESKEW of round 0 takes the offset into RDQ, so
+      // round 1 plants two taps more.
+      for (int l = 0; l < 4; l++) eye.drift[0][l] += (l % 2 == 0) ? 2 : -2;
       n = 0;
       while (eye.rdofs[0][0] == 0 || eye.rdofs[0][1] == 0) begin
         wait_clocks(64);
