@@ -160,10 +160,8 @@
 
   // CTRL.ABANDON: the channel halts, every open request ends, and no command
   // reaches the devices until the re-initialization. A read and a write taken
-  // while the channel is halted end with SLVERR. The halt takes over once no
-  // read is outstanding, so a caller whose own reads may still be out counts
-  // commands from grace_ck after STATUS.HALTED.
-  task automatic dev_abandon(input string what, input longint grace_ck = 0);
+  // while the channel is halted end with SLVERR.
+  task automatic dev_abandon(input string what);
     bit [31:0] v;
     longint t_halt;
     int lost, good, n_cmd;
@@ -185,7 +183,6 @@
     drain();
     dev_check_ended(dev_list, lost, good);
     env.note($sformatf("%s: %0d requests ended, %0d reads SLVERR, %0d reads OKAY", what, dev_list.size(), lost, good));
-    t_halt += grace_ck;
     n_cmd = 0;
     for (int k = 0; k < env.cfg.ranks(); k++)
       n_cmd += count_cmds(k, DEV_RD, t_halt) + count_cmds(k, DEV_WR, t_halt) + count_cmds(k, DEV_ACT, t_halt) +

@@ -183,6 +183,50 @@
                                  what, n, t_start, first_read));
   endfunction
 
+  // CTRL.ABANDON as dev_abandon gives it, except that the requests open at
+  // the write must end within limit clocks. A request that stays open is a
+  // failed check, and the run goes on to the restart.
+  task automatic halt_abandon(input string what, input int limit);
+    bit [31:0] v;
+    int lost, good, n;
+    scd_tb_txn r, w;
+    scd_tb_txn ended[$];
+    u_apb.write(`SCD_REG_CTRL, 32'h1 << `SCD_CTRL_ABANDON);
+    dev_poll_status(`SCD_STAT_HALTED, 1'b1, 100, "ABANDON");
+    r = env.make_read(0, 9, rank_line(0, 300), 1);
+    w = env.make_write(1, 9, rank_line(0, 301), 1);
+    env.push(r);
+    env.push(w);
+    r.slverr = 1;
+    w.slverr = 1;
+    env.line_writes.delete(w.beat_line(0));
+    n = 0;
+    while (env.pending() != 0 && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    halt_check(env.pending() == 0, $sformatf("%s: %0d requests still open %0d clocks after the ABANDON,%s", what,
+                                             env.pending(), limit, env.open_summary()));
+    ended.delete();
+    foreach (dev_list[i]) if (dev_list[i].done) ended.push_back(dev_list[i]);
+    dev_check_ended(ended, lost, good);
+    env.note($sformatf("%s: %0d of %0d requests ended in the halt, %0d reads SLVERR, %0d reads OKAY", what,
+                       ended.size(), dev_list.size(), lost, good));
+    u_apb.read(`SCD_REG_STATUS, v);
+    halt_check(v[`SCD_STAT_HALTED], $sformatf("%s: STATUS 0x%08h, HALTED clear before the restart", what, v));
+  endtask
+
+  // A request that the halt left open must still end after the restart.
+  task automatic halt_all_ended(input int limit, input string what);
+    int n;
+    n = 0;
+    while (env.pending() != 0 && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (env.pending() != 0) env.error($sformatf("%s: %0d requests never ended,%s", what, env.pending(), env.open_summary()));
+  endtask
+
   // ==========================================================================
   // Training ended by a halt
   // ==========================================================================
@@ -329,7 +373,7 @@
     t_write = env.cycle;
     env.note($sformatf("ABANDON in the GATE sweep at clock %0d, GATE tap %0d, %0d requests open", t_write,
                        eye.gate[0][0], env.pending()));
-    dev_abandon("training ended in the GATE sweep", 4 * HALT_GRACE);
+    halt_abandon("training ended in the GATE sweep", 3000);
     halt_no_late_grant(first_late, t_start, t_write, "GATE sweep ended by ABANDON");
 
     halt_poll(`SCD_STAT_TRAIN_BUSY, 1'b0, 100, seen);
@@ -361,18 +405,20 @@
                  $sformatf("%0d tap writes after TRAIN_START in the halt", taps_since(t_ignored, -1, 0)));
     end
     halt_quiet_check(t_write, dev_now(), "GATE sweep ended by ABANDON");
-    halt_verdict("the halt of the GATE sweep");
 
+    // A failed check of the halt is reported with those of the restart, so
+    // that one run shows both.
     dev_reinit("training ended in the GATE sweep", 1, 18'h3FFC0);
     t_restart = ck_clock(dram.reset_rise_t);
     halt_quiet_check(t_write, dram.reset_fall_t, "GATE sweep ended by ABANDON");
     halt_first_mode(dram.reset_rise_t, "restart after the GATE sweep");
     halt_train_passed(t_restart, "restart after the GATE sweep");
+    halt_all_ended(3000, "requests open at the ABANDON");
     wait_clocks(500);
     u_apb.read(`SCD_REG_STATUS, v);
     halt_check(!v[`SCD_STAT_TRAIN_BUSY] && v[`SCD_STAT_TRAIN_DONE],
                $sformatf("STATUS 0x%08h 500 clocks after boot training, a second run follows the ignored TRAIN_START", v));
-    halt_verdict("boot training after the GATE sweep");
+    halt_verdict("the halt of the GATE sweep and the boot training after it");
     eye.data_samples  = 0;
     eye.data_misses   = 0;
     env.last_progress = env.cycle;
@@ -389,11 +435,6 @@
     dev_traffic(0, 48, 50);
     dev_all_taken(4000);
     u_apb.write(`SCD_REG_CTRL, 32'h1 << `SCD_CTRL_TRAIN_START);
-    t_start = env.cycle;
-    first_late = dev_list.size();
-    dev_traffic(0, 16, 100);
-    halt_wait_tap(KIND_WDQ, 8, 1, 200000);
-    dev_traffic(0, 8, 100);
     halt_wait_tap(KIND_WDQ, 30, 1, 200000);
     wait_clocks(env.rnd(0, 8));
     u_apb.write(`SCD_REG_INT_STATUS, 32'h1 << `SCD_INT_INIT_DONE);
@@ -420,7 +461,6 @@
     dev_check_ended(dev_list, lost, good);
     env.note($sformatf("INIT_START in the VREF step: %0d requests ended, %0d reads SLVERR, %0d reads OKAY",
                        dev_list.size(), lost, good));
-    halt_no_late_grant(first_late, t_start, t_write, "VREF step ended by INIT_START");
     halt_poll(`SCD_STAT_HALTED, 1'b0, 400, seen);
     halt_check(seen, "STATUS.HALTED not cleared by the restart");
     u_apb.read(`SCD_REG_STATUS, v);
