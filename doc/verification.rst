@@ -629,6 +629,26 @@ tb_drift     MPR exit 3 clocks after the PROBE write to  passes, shortest
              PROBE left at -10
 ===========  ==========================================  ==================
 
+The top-level tests of the halt and settle rules were run at their list
+seeds on the tree before the halt change, built without coverage with the
+new testbench. ``drift_settle_long`` fails at cycle 3,411 in the default
+build, where a measurement that ended by itself placed its MPR exit 4
+clocks after the PROBE handshake at TRN_WAIT1.SETTLE 60. With
+``+settle_note`` it goes on and fails at cycle 3,635, on a queued read of
+rank 0 sampled with PROBE at -12 after a training start. ``dev_halt_drift``
+fails at cycle 2,449, where the restart has initialized the devices with
+PROBE at -10 on every lane of rank 0 after INIT_START at PROBE -11.
+``dev_halt_train`` fails at cycle 38,475 in the default build, with
+STATUS.TRAIN_BUSY still set in the halt, every GATE tap left at 24 instead
+of its stored result, and TRAIN_BUSY set again after the TRAIN_START
+written in the halt. The fail-before runs of ``dev_halt_train`` and
+``dev_halt_drift`` used earlier versions of the tests, which differ in the
+traffic after TRAIN_START and in the bound on the requests open at the
+halt, and ``dev_halt_train`` was not run in the minimal build before the
+change. On the tree with the change, ``drift_settle_long`` passes, with
+the closest MPR exit 64 clocks after a PROBE handshake, and the results of
+the other two are in ``dv/known_issues.txt``.
+
 4 Targets
 =========
 
