@@ -251,6 +251,12 @@ drift_exit_parity        default  parity errors on the drift MPR exit with
 drift_train_stop         default  training started during a drift
                                   measurement with PROBE far from 0 and
                                   reads of the rank queued
+drift_settle_long        default  drift measurements stopped with PROBE far
+                                  from 0 and reads of the rank queued, at a
+                                  TRN_WAIT1.SETTLE of 60 clocks that the PHY
+                                  model takes in full: the MPR exit waits
+                                  SETTLE from the PROBE handshake, and no read
+                                  is sampled before PROBE is back at 0
 train_rd_fault_gate      both     a read word dropped in the GATE sweep
 train_rd_fault_deskew    both     a read word dropped in the DESKEW sweep
 axi_id_order             both     a slow ID does not hold back another ID
@@ -295,6 +301,15 @@ dev_alert_stuck          both     a device holding ALERT_n low until reset,
 dev_rd_fatal             both     every read word dropped until reset,
                                   SLVERR, RD_FATAL masked and cleared,
                                   INIT_START with reads retrying
+dev_halt_train           both     ABANDON in a GATE sweep and INIT_START in
+                                  a VREF sweep: the step places no further
+                                  command, its taps return to their stored
+                                  results, no failure is recorded, and boot
+                                  training runs again from its first step
+dev_halt_drift           default  INIT_START during a drift measurement, with
+                                  training on and off after the restart: no
+                                  MPR exit, PROBE back at 0, RDOFS kept, and
+                                  drift measures again after training
 maint_pda_resend         default  parity error on a software PDA MRS, then
                                   PDA_MASK written before the recovery ends
 maint_redo_two           default  parity errors on two software mode
@@ -613,6 +628,26 @@ tb_drift     MPR exit 3 clocks after the PROBE write to  passes, shortest
              under the halt, the rank still held and
              PROBE left at -10
 ===========  ==========================================  ==================
+
+The top-level tests of the halt and settle rules were run at their list
+seeds on the tree before the halt change, built without coverage with the
+new testbench. ``drift_settle_long`` fails at cycle 3,411 in the default
+build, where a measurement that ended by itself placed its MPR exit 4
+clocks after the PROBE handshake at TRN_WAIT1.SETTLE 60. With
+``+settle_note`` it goes on and fails at cycle 3,635, on a queued read of
+rank 0 sampled with PROBE at -12 after a training start. ``dev_halt_drift``
+fails at cycle 2,449, where the restart has initialized the devices with
+PROBE at -10 on every lane of rank 0 after INIT_START at PROBE -11.
+``dev_halt_train`` fails at cycle 38,475 in the default build, with
+STATUS.TRAIN_BUSY still set in the halt, every GATE tap left at 24 instead
+of its stored result, and TRAIN_BUSY set again after the TRAIN_START
+written in the halt. The fail-before runs of ``dev_halt_train`` and
+``dev_halt_drift`` used earlier versions of the tests, which differ in the
+traffic after TRAIN_START and in the bound on the requests open at the
+halt, and ``dev_halt_train`` was not run in the minimal build before the
+change. On the tree with the change, ``drift_settle_long`` passes, with
+the closest MPR exit 64 clocks after a PROBE handshake, and the results of
+the other two are in ``dv/known_issues.txt``.
 
 4 Targets
 =========

@@ -194,8 +194,10 @@
   endtask
 
   // CTRL.INIT_START again: the devices are reset and initialized, boot
-  // training follows, and the memory content is lost.
-  task automatic dev_reinit(input string what, input bit start = 1);
+  // training follows, and the memory content is lost. A VREF step sets MR6
+  // A5:A0 of every device to its own trained value, so mr6_mask then leaves
+  // those bits to the caller.
+  task automatic dev_reinit(input string what, input bit start = 1, input bit [17:0] mr6_mask = '1);
     bit [31:0] v;
     env.mem.clear();
     if (start) begin
@@ -208,7 +210,7 @@
     for (int r = 0; r < env.cfg.ranks(); r++)
       if (!dram.init_complete(r)) env.error($sformatf("INIT_DONE set before rank %0d saw its ZQCL", r));
     expect_int(`SCD_INT_INIT_DONE, 1'b1, "the re-initialization");
-    check_device_mrs($sformatf("after the re-initialization (%s)", what));
+    check_device_mrs($sformatf("after the re-initialization (%s)", what), mr6_mask);
     env.note($sformatf("%s: channel re-initialized", what));
   endtask
 
