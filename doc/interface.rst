@@ -1155,7 +1155,8 @@ sweep, so a halt after that point writes those results back. The ended step rais
 INT_STATUS.TRAIN_FAIL and changes no TRN_FAIL code, and the ended
 measurement moves no RDOFS tap. An ended training run clears
 STATUS.TRAIN_BUSY and leaves STATUS.TRAIN_DONE clear, and both units stay
-idle until the restart.
+idle until the restart. Lines that the run held at the grant are granted
+while the channel is halted and end as the table above gives.
 CTRL.TRAIN_START is ignored while the channel is halted. After the restart
 boot training runs from its first step, and drift starts once training has
 finished.

@@ -858,8 +858,10 @@ module scd_top #(
   // ==========================================================================
   // Lines are granted only after initialization and boot training, and
   // not while a register apply drains the queues or a halted channel
-  // closes for its re-initialization.
-  assign traffic_ok = init_done & train_done & ~apply_hold & ~err_close;
+  // closes for its re-initialization. A halt ends a training run with
+  // TRAIN_DONE clear, so lines held at the grant by that run are granted
+  // while halted, to be ended by the flush.
+  assign traffic_ok = init_done & (train_done | halted) & ~apply_hold & ~err_close;
 
   scd_arb_map u_arb_map (
       .clk          (clk),
