@@ -646,8 +646,11 @@ written in the halt. The fail-before runs of ``dev_halt_train`` and
 traffic after TRAIN_START and in the bound on the requests open at the
 halt, and ``dev_halt_train`` was not run in the minimal build before the
 change. On the tree with the change, ``drift_settle_long`` passes, with
-the closest MPR exit 64 clocks after a PROBE handshake, and the results of
-the other two are in ``dv/known_issues.txt``.
+the closest MPR exit 64 clocks after a PROBE handshake. ``dev_halt_drift``
+passed its first round there (DESKEW retrained after the restart) and then
+stopped on a fault of the test, which has been fixed, and the fixed version
+has not yet been run on that tree. ``dev_halt_train`` fails there, as
+``dv/known_issues.txt`` records.
 
 4 Targets
 =========
