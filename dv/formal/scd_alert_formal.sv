@@ -201,6 +201,7 @@ module scd_alert_formal #(
       .bank_wr_ok    (ok_wr),
       .bank_act_ok   (ok_act),
       .bank_pre_ok   (ok_pre),
+      .rank_rd_none  ('0),
       .m_cas_valid   (m_cas_valid),
       .m_cas_write   (m_cas_write),
       .m_cas_tag     (m_cas_tag),

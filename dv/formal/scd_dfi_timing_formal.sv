@@ -332,6 +332,7 @@ module scd_dfi_timing_formal #(
       .bank_wr_ok    (),
       .bank_act_ok   (),
       .bank_pre_ok   (),
+      .rank_rd_none  (),
       .m_slot_valid  (slot_valid),
       .m_slot_cmd    (slot_cmd),
       .m_slot_rank   (slot_rank),

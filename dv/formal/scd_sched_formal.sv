@@ -211,6 +211,7 @@ module scd_sched_formal #(
       .bank_wr_ok    (hint_wr[NB-1:0]),
       .bank_act_ok   (hint_act[NB-1:0]),
       .bank_pre_ok   (hint_pre[NB-1:0]),
+      .rank_rd_none  ('0),
       .m_cas_valid   (m_cas_valid),
       .m_cas_write   (m_cas_write),
       .m_cas_tag     (m_cas_tag),

@@ -59,6 +59,7 @@ module scd_bank #(
     output wire [           RANKS*`SCD_BANK_GROUPS*BANKS_PER_GROUP-1:0] bank_wr_ok,
     output wire [           RANKS*`SCD_BANK_GROUPS*BANKS_PER_GROUP-1:0] bank_act_ok,
     output wire [           RANKS*`SCD_BANK_GROUPS*BANKS_PER_GROUP-1:0] bank_pre_ok,
+    output wire [                                            RANKS-1:0] rank_rd_none,
     // slot bus
     output wire [                                      `SCD_PHASES-1:0] m_slot_valid,
     output wire [                           `SCD_PHASES*`SCD_CMD_W-1:0] m_slot_cmd,
@@ -348,6 +349,7 @@ module scd_bank #(
       .hint_rd    (bank_rd_ok),
       .hint_wr    (bank_wr_ok),
       .hint_pre   (bank_pre_ok),
+      .rank_rd_none(rank_rd_none),
       .bus_idle   (bus_idle)
   );
 

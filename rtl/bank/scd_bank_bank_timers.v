@@ -10,6 +10,7 @@ module scd_bank_bank_timers (
     input  wire [            `SCD_PHASES-1:0] allowed,
     input  wire [         `SCD_BSRC_N*16-1:0] src_rem,
     input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask,
+    input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_soon,
     // commands placed on this bank
     input  wire                               a_hit,
     input  wire                               p_hit,
@@ -46,10 +47,10 @@ module scd_bank_bank_timers (
     output wire [            `SCD_PHASES-1:0] closed_part,
     output wire [            `SCD_PHASES-1:0] open_part,
     // ready hints for the next clock
-    output reg                                hint_act,
-    output reg                                hint_rd,
-    output reg                                hint_wr,
-    output reg                                hint_pre
+    output wire                               hint_act,
+    output wire                               hint_rd,
+    output wire                               hint_wr,
+    output wire                               hint_pre
 );
 
   localparam NP = `SCD_PHASES;
@@ -120,10 +121,11 @@ module scd_bank_bank_timers (
       .rst_n   (rst_n),
       .src_rem (src_rem),
       .src_mask(src_mask),
+      .src_soon(src_soon),
       .a_upd   (a_upd),
       .b_upd   (b_upd),
       .mask    (t_mask),
-      .hint    (t_hint)
+      .soon    (t_hint)
   );
 
   // ==========================================================================
@@ -143,19 +145,12 @@ module scd_bank_bank_timers (
   wire [NP-1:0] closed_hint = t_hint[K_RC*NP+:NP] & t_hint[K_RP*NP+:NP] & t_hint[K_AP*NP+:NP];
   wire [NP-1:0] open_hint = t_hint[K_RAS*NP+:NP] & t_hint[K_RTP*NP+:NP] & t_hint[K_WR*NP+:NP];
 
-  // ready hints for the clock after next
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hint_act <= 1'b0;
-      hint_rd  <= 1'b0;
-      hint_wr  <= 1'b0;
-      hint_pre <= 1'b0;
-    end else begin
-      hint_act <= |(allowed & closed_hint & group_act_hint & rank_act_hint);
-      hint_rd  <= |(allowed & rcd_hint & group_rd_hint & rank_rd_hint);
-      hint_wr  <= |(allowed & rcd_hint & group_wr_hint & rank_wr_hint);
-      hint_pre <= |(allowed & open_hint & rank_pre_hint);
-    end
-  end
+  // Ready hints for the next clock. They are formed from the timers' own
+  // next-clock masks, so a command placed in the previous clock is already
+  // in them and only the candidates on show are not.
+  assign hint_act = |(allowed & closed_hint & group_act_hint & rank_act_hint);
+  assign hint_rd  = |(allowed & rcd_hint & group_rd_hint & rank_rd_hint);
+  assign hint_wr  = |(allowed & rcd_hint & group_wr_hint & rank_wr_hint);
+  assign hint_pre = |(allowed & open_hint & rank_pre_hint);
 
 endmodule

@@ -9,6 +9,7 @@ module scd_bank_group_timers (
     input  wire                               rst_n,
     input  wire [         `SCD_BSRC_N*16-1:0] src_rem,
     input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask,
+    input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_soon,
     // commands placed in this group
     input  wire                               a_hit,
     input  wire                               c_hit,
@@ -17,7 +18,7 @@ module scd_bank_group_timers (
     input  wire                               m_act,
     input  wire                               m_rd,
     input  wire                               m_wr,
-    // legal phases of the current clock and of the clock after next
+    // legal phases of the current clock and of the next one
     output wire [            `SCD_PHASES-1:0] act_mask,
     output wire [            `SCD_PHASES-1:0] rd_mask,
     output wire [            `SCD_PHASES-1:0] wr_mask,
@@ -67,10 +68,11 @@ module scd_bank_group_timers (
       .rst_n   (rst_n),
       .src_rem (src_rem),
       .src_mask(src_mask),
+      .src_soon(src_soon),
       .a_upd   (a_upd),
       .b_upd   (b_upd),
       .mask    (t_mask),
-      .hint    (t_hint)
+      .soon    (t_hint)
   );
 
   // ==========================================================================

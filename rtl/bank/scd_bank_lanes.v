@@ -55,7 +55,8 @@ module scd_bank_lanes (
     input  wire                               m_sre,
     // load sources
     output reg  [         `SCD_BSRC_N*16-1:0] src_rem,
-    output reg  [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask
+    output reg  [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask,
+    output reg  [`SCD_BSRC_N*`SCD_PHASES-1:0] src_soon
 );
 
   localparam NP = `SCD_PHASES;
@@ -71,18 +72,25 @@ module scd_bank_lanes (
   // ==========================================================================
   wire [   A_N*8-1:0] a8_rem;
   wire [  A_N*NP-1:0] a8_mask;
+  wire [  A_N*NP-1:0] a8_soon;
   wire [         7:0] p8_rem;
   wire [      NP-1:0] p8_mask;
+  wire [      NP-1:0] p8_soon;
   wire [  C_N8*8-1:0] c8_rem;
   wire [ C_N8*NP-1:0] c8_mask;
+  wire [ C_N8*NP-1:0] c8_soon;
   wire [C_N10*10-1:0] c10_rem;
   wire [C_N10*NP-1:0] c10_mask;
+  wire [C_N10*NP-1:0] c10_soon;
   wire [  M_N8*8-1:0] m8_rem;
   wire [ M_N8*NP-1:0] m8_mask;
+  wire [ M_N8*NP-1:0] m8_soon;
   wire [M_N10*10-1:0] m10_rem;
   wire [M_N10*NP-1:0] m10_mask;
+  wire [M_N10*NP-1:0] m10_soon;
   wire [M_N16*16-1:0] m16_rem;
   wire [M_N16*NP-1:0] m16_mask;
+  wire [M_N16*NP-1:0] m16_soon;
 
   wire [         9:0] c_ap_delay = c_write ? d_apw : d_apr;
 
@@ -93,7 +101,8 @@ module scd_bank_lanes (
       .delay({d_faw, d_rrd_s, d_rrd_l, d_rc, d_ras, d_rcd}),
       .phase(a_phase),
       .rem  (a8_rem),
-      .mask (a8_mask)
+      .mask (a8_mask),
+      .soon (a8_soon)
   );
 
   scd_bank_delay #(
@@ -103,7 +112,8 @@ module scd_bank_lanes (
       .delay(d_rp),
       .phase(p_phase),
       .rem  (p8_rem),
-      .mask (p8_mask)
+      .mask (p8_mask),
+      .soon (p8_soon)
   );
 
   scd_bank_delay #(
@@ -113,7 +123,8 @@ module scd_bank_lanes (
       .delay({d_rtw, d_ww, d_rr, d_ccd_l, d_rtp}),
       .phase(c_phase),
       .rem  (c8_rem),
-      .mask (c8_mask)
+      .mask (c8_mask),
+      .soon (c8_soon)
   );
 
   scd_bank_delay #(
@@ -125,7 +136,8 @@ module scd_bank_lanes (
       }),
       .phase(c_phase),
       .rem(c10_rem),
-      .mask(c10_mask)
+      .mask(c10_mask),
+      .soon(c10_soon)
   );
 
   scd_bank_delay #(
@@ -152,7 +164,8 @@ module scd_bank_lanes (
       }),
       .phase(m_phase),
       .rem(m8_rem),
-      .mask(m8_mask)
+      .mask(m8_mask),
+      .soon(m8_soon)
   );
 
   scd_bank_delay #(
@@ -164,7 +177,8 @@ module scd_bank_lanes (
       }),
       .phase(m_phase),
       .rem(m10_rem),
-      .mask(m10_mask)
+      .mask(m10_mask),
+      .soon(m10_soon)
   );
 
   scd_bank_delay #(
@@ -174,7 +188,8 @@ module scd_bank_lanes (
       .delay({d_xsdll, d_zqcs, d_zqinit, d_xpr, d_xp, d_xs, d_rfc}),
       .phase(m_phase),
       .rem  (m16_rem),
-      .mask (m16_mask)
+      .mask (m16_mask),
+      .soon (m16_soon)
   );
 
   // ==========================================================================
@@ -194,10 +209,12 @@ module scd_bank_lanes (
   // auto-precharge
   wire [   9:0] m_ap_rem = m_wr ? m10_rem[M10_APW*10+:10] : m10_rem[M10_APR*10+:10];
   wire [NP-1:0] m_ap_mask = m_wr ? m10_mask[M10_APW*NP+:NP] : m10_mask[M10_APR*NP+:NP];
+  wire [NP-1:0] m_ap_soon = m_wr ? m10_soon[M10_APW*NP+:NP] : m10_soon[M10_APR*NP+:NP];
 
   // refresh, exit and calibration
   reg  [  15:0] m_any_rem;
   reg  [NP-1:0] m_any_mask;
+  reg  [NP-1:0] m_any_soon;
   reg  [   2:0] m_any_slot;
 
   always @(*) begin
@@ -208,11 +225,13 @@ module scd_bank_lanes (
     if (m_zqcs) m_any_slot = M16_ZQCS[2:0];
     m_any_rem  = m16_rem[m_any_slot*16+:16];
     m_any_mask = m16_mask[m_any_slot*NP+:NP];
+    m_any_soon = m16_soon[m_any_slot*NP+:NP];
   end
 
   // CKE pulse
   wire [   7:0] m_cke_rem = m_sre ? m8_rem[M8_CKESR*8+:8] : m8_rem[M8_CKE*8+:8];
   wire [NP-1:0] m_cke_mask = m_sre ? m8_mask[M8_CKESR*NP+:NP] : m8_mask[M8_CKE*NP+:NP];
+  wire [NP-1:0] m_cke_soon = m_sre ? m8_soon[M8_CKESR*NP+:NP] : m8_soon[M8_CKE*NP+:NP];
 
   // ==========================================================================
   // Source bus
@@ -222,38 +241,49 @@ module scd_bank_lanes (
   always @(*) begin
     src_rem  = {`SCD_BSRC_N * 16{1'b0}};
     src_mask = {`SCD_BSRC_N * NP{1'b1}};
+    src_soon = {`SCD_BSRC_N * NP{1'b1}};
     for (k = 0; k < A_N; k = k + 1) begin
       src_rem[(`SCD_BSRC_A_BASE+k)*16+:16]  = {8'd0, a8_rem[k*8+:8]};
       src_mask[(`SCD_BSRC_A_BASE+k)*NP+:NP] = a8_mask[k*NP+:NP];
+      src_soon[(`SCD_BSRC_A_BASE+k)*NP+:NP] = a8_soon[k*NP+:NP];
     end
     src_rem[`SCD_BSRC_P_RP*16+:16]  = {8'd0, p8_rem};
     src_mask[`SCD_BSRC_P_RP*NP+:NP] = p8_mask;
+    src_soon[`SCD_BSRC_P_RP*NP+:NP] = p8_soon;
     for (k = 0; k < C_N8; k = k + 1) begin
       src_rem[(`SCD_BSRC_C8_BASE+k)*16+:16]  = {8'd0, c8_rem[k*8+:8]};
       src_mask[(`SCD_BSRC_C8_BASE+k)*NP+:NP] = c8_mask[k*NP+:NP];
+      src_soon[(`SCD_BSRC_C8_BASE+k)*NP+:NP] = c8_soon[k*NP+:NP];
     end
     for (k = 0; k < C_N10; k = k + 1) begin
       src_rem[(`SCD_BSRC_C10_BASE+k)*16+:16]  = {6'd0, c10_rem[k*10+:10]};
       src_mask[(`SCD_BSRC_C10_BASE+k)*NP+:NP] = c10_mask[k*NP+:NP];
+      src_soon[(`SCD_BSRC_C10_BASE+k)*NP+:NP] = c10_soon[k*NP+:NP];
     end
     for (k = 0; k < M_N8; k = k + 1) begin
       src_rem[(`SCD_BSRC_M8_BASE+k)*16+:16]  = {8'd0, m8_rem[k*8+:8]};
       src_mask[(`SCD_BSRC_M8_BASE+k)*NP+:NP] = m8_mask[k*NP+:NP];
+      src_soon[(`SCD_BSRC_M8_BASE+k)*NP+:NP] = m8_soon[k*NP+:NP];
     end
     for (k = 0; k < M_N10; k = k + 1) begin
       src_rem[(`SCD_BSRC_M10_BASE+k)*16+:16]  = {6'd0, m10_rem[k*10+:10]};
       src_mask[(`SCD_BSRC_M10_BASE+k)*NP+:NP] = m10_mask[k*NP+:NP];
+      src_soon[(`SCD_BSRC_M10_BASE+k)*NP+:NP] = m10_soon[k*NP+:NP];
     end
     for (k = 0; k < M_N16; k = k + 1) begin
       src_rem[(`SCD_BSRC_M16_BASE+k)*16+:16]  = m16_rem[k*16+:16];
       src_mask[(`SCD_BSRC_M16_BASE+k)*NP+:NP] = m16_mask[k*NP+:NP];
+      src_soon[(`SCD_BSRC_M16_BASE+k)*NP+:NP] = m16_soon[k*NP+:NP];
     end
     src_rem[`SCD_BSRC_M_AP*16+:16]   = {6'd0, m_ap_rem};
     src_mask[`SCD_BSRC_M_AP*NP+:NP]  = m_ap_mask;
+    src_soon[`SCD_BSRC_M_AP*NP+:NP]  = m_ap_soon;
     src_rem[`SCD_BSRC_M_ANY*16+:16]  = m_any_rem;
     src_mask[`SCD_BSRC_M_ANY*NP+:NP] = m_any_mask;
+    src_soon[`SCD_BSRC_M_ANY*NP+:NP] = m_any_soon;
     src_rem[`SCD_BSRC_M_CKE*16+:16]  = {8'd0, m_cke_rem};
     src_mask[`SCD_BSRC_M_CKE*NP+:NP] = m_cke_mask;
+    src_soon[`SCD_BSRC_M_CKE*NP+:NP] = m_cke_soon;
   end
 
 endmodule

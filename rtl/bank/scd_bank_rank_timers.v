@@ -11,6 +11,7 @@ module scd_bank_rank_timers #(
     input  wire                               rst_n,
     input  wire [         `SCD_BSRC_N*16-1:0] src_rem,
     input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask,
+    input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_soon,
     // placed commands
     input  wire                               a_placed,
     input  wire                               a_rank,
@@ -45,7 +46,7 @@ module scd_bank_rank_timers #(
     output wire [            `SCD_PHASES-1:0] pde_mask,
     output wire [            `SCD_PHASES-1:0] cke_mask,
     output wire [            `SCD_PHASES-1:0] bus_wr_mask,
-    // legal phases of the clock after next
+    // legal phases of the next clock
     output wire [            `SCD_PHASES-1:0] act_hint,
     output wire [            `SCD_PHASES-1:0] rd_hint,
     output wire [            `SCD_PHASES-1:0] wr_hint,
@@ -172,10 +173,11 @@ module scd_bank_rank_timers #(
       .rst_n   (rst_n),
       .src_rem (src_rem),
       .src_mask(src_mask),
+      .src_soon(src_soon),
       .a_upd   (a_upd),
       .b_upd   (b_upd),
       .mask    (t_mask),
-      .hint    (t_hint)
+      .soon    (t_hint)
   );
 
   // ==========================================================================
@@ -207,10 +209,11 @@ module scd_bank_rank_timers #(
       .rst_n   (rst_n),
       .src_rem (src_rem),
       .src_mask(src_mask),
+      .src_soon(src_soon),
       .a_upd   (faw_a_upd),
       .b_upd   (faw_b_upd),
       .mask    (faw_ring_mask),
-      .hint    (faw_ring_hint)
+      .soon    (faw_ring_hint)
   );
 
   always @(posedge clk) begin

@@ -120,8 +120,10 @@ module scd_bank_run #(
       wire [9:0] other_delay = RB ? d_run_01 : d_run_10;
       wire [19:0] c_both_rem;
       wire [2*NP-1:0] c_both_mask;
+      wire [2*NP-1:0] c_both_soon;
       wire [19:0] m_both_rem;
       wire [2*NP-1:0] m_both_mask;
+      wire [2*NP-1:0] m_both_soon;
 
       scd_bank_delay #(
           .WIDTH(10),
@@ -130,7 +132,8 @@ module scd_bank_run #(
           .delay({other_delay, RUN_SAME}),
           .phase(c_phase),
           .rem  (c_both_rem),
-          .mask (c_both_mask)
+          .mask (c_both_mask),
+          .soon (c_both_soon)
       );
 
       scd_bank_delay #(
@@ -140,15 +143,18 @@ module scd_bank_run #(
           .delay({other_delay, RUN_SAME}),
           .phase(m_phase),
           .rem  (m_both_rem),
-          .mask (m_both_mask)
+          .mask (m_both_mask),
+          .soon (m_both_soon)
       );
 
       wire c_same = (c_rank == RB);
       wire m_same = (m_rank == RB);
       wire [9:0] c_rem = c_same ? c_both_rem[9:0] : c_both_rem[19:10];
       wire [NP-1:0] c_mask = c_same ? c_both_mask[NP-1:0] : c_both_mask[2*NP-1:NP];
+      wire [NP-1:0] c_soon = c_same ? c_both_soon[NP-1:0] : c_both_soon[2*NP-1:NP];
       wire [9:0] m_rem = m_same ? m_both_rem[9:0] : m_both_rem[19:10];
       wire [NP-1:0] m_mask = m_same ? m_both_mask[NP-1:0] : m_both_mask[2*NP-1:NP];
+      wire [NP-1:0] m_soon = m_same ? m_both_soon[NP-1:0] : m_both_soon[2*NP-1:NP];
 
       scd_bank_timer #(
           .WIDTH(10)
@@ -158,11 +164,13 @@ module scd_bank_run #(
           .a_upd (run_full & c_rd),
           .a_rem (c_rem),
           .a_mask(c_mask),
+          .a_soon(c_soon),
           .b_upd (run_full & ~c_rd),
           .b_rem (m_rem),
           .b_mask(m_mask),
+          .b_soon(m_soon),
           .mask  (run_mask[t*NP+:NP]),
-          .hint  (run_hint[t*NP+:NP])
+          .soon  (run_hint[t*NP+:NP])
       );
     end
   endgenerate

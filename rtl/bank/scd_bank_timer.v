@@ -11,23 +11,27 @@ module scd_bank_timer #(
     input  wire                   a_upd,
     input  wire [      WIDTH-1:0] a_rem,
     input  wire [`SCD_PHASES-1:0] a_mask,
+    input  wire [`SCD_PHASES-1:0] a_soon,
     input  wire                   b_upd,
     input  wire [      WIDTH-1:0] b_rem,
     input  wire [`SCD_PHASES-1:0] b_mask,
+    input  wire [`SCD_PHASES-1:0] b_soon,
     output wire [`SCD_PHASES-1:0] mask,
-    output wire [`SCD_PHASES-1:0] hint
+    output wire [`SCD_PHASES-1:0] soon
 );
 
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
   // rem_reg holds the CK still to wait, counted from phase 0 of the current
-  // clock. Phase q of the current clock is legal when q >= rem_reg.
+  // clock. Phase q of the current clock is legal when q >= rem_reg. The two
+  // masks hold the legal phases of the current clock and of the next one.
   localparam [WIDTH-1:0] FOUR = 4;
 
   reg  [WIDTH-1:0] rem_reg;
   reg  [WIDTH-1:0] rem_next;
   reg  [      3:0] mask_reg;
+  reg  [      3:0] soon_reg;
 
   wire             rem_ge4 = |rem_reg[WIDTH-1:2];
   wire [WIDTH-1:0] rem_dec = rem_ge4 ? rem_reg - FOUR : {WIDTH{1'b0}};
@@ -38,6 +42,7 @@ module scd_bank_timer #(
   wire             high_zero = ~|rem_reg[WIDTH-1:4];
   wire [      3:0] rem_low = rem_reg[3:0];
   wire [      3:0] idle_mask;
+  wire [      3:0] hint;
 
   genvar q;
   generate
@@ -56,17 +61,22 @@ module scd_bank_timer #(
   end
 
   wire [3:0] mask_next;
+  wire [3:0] soon_next;
 
   assign mask_next = a_upd ? a_mask : b_upd ? b_mask : idle_mask;
+  assign soon_next = a_upd ? a_soon : b_upd ? b_soon : hint;
   assign mask      = mask_reg;
+  assign soon      = soon_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rem_reg  <= {WIDTH{1'b0}};
       mask_reg <= 4'b1111;
+      soon_reg <= 4'b1111;
     end else begin
       rem_reg  <= rem_next;
       mask_reg <= mask_next;
+      soon_reg <= soon_next;
     end
   end
 

@@ -17,11 +17,12 @@ module scd_bank_timer_array #(
     /* verilator lint_off UNUSEDSIGNAL */  // each array reads only its own sources
     input  wire [         `SCD_BSRC_N*16-1:0] src_rem,
     input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask,
+    input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_soon,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                  COUNT-1:0] a_upd,
     input  wire [                  COUNT-1:0] b_upd,
     output wire [      COUNT*`SCD_PHASES-1:0] mask,
-    output wire [      COUNT*`SCD_PHASES-1:0] hint
+    output wire [      COUNT*`SCD_PHASES-1:0] soon
 );
 
   localparam NP = `SCD_PHASES;
@@ -42,11 +43,13 @@ module scd_bank_timer_array #(
           .a_upd (a_upd[k]),
           .a_rem (src_rem[A*16+:WIDTH]),
           .a_mask(src_mask[A*NP+:NP]),
+          .a_soon(src_soon[A*NP+:NP]),
           .b_upd (b_upd[k]),
           .b_rem (src_rem[B*16+:WIDTH]),
           .b_mask(src_mask[B*NP+:NP]),
+          .b_soon(src_soon[B*NP+:NP]),
           .mask  (mask[k*NP+:NP]),
-          .hint  (hint[k*NP+:NP])
+          .soon  (soon[k*NP+:NP])
       );
     end
   endgenerate

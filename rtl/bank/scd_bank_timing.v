@@ -89,6 +89,8 @@ module scd_bank_timing #(
     output wire [            BANKS-1:0] hint_rd,
     output wire [            BANKS-1:0] hint_wr,
     output wire [            BANKS-1:0] hint_pre,
+    // ranks with no legal read phase in the current clock
+    output wire [            RANKS-1:0] rank_rd_none,
     output reg                          bus_idle
 );
 
@@ -147,6 +149,7 @@ module scd_bank_timing #(
   // ==========================================================================
   wire [`SCD_BSRC_N*16-1:0] src_rem;
   wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask;
+  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_soon;
 
   // A PDA MRS changes its register only after the burst, so every later
   // command of the rank, another MRS included, waits WL, the burst and
@@ -203,7 +206,8 @@ module scd_bank_timing #(
       .m_zqcs   (m_zqcs),
       .m_sre    (m_sre),
       .src_rem  (src_rem),
-      .src_mask (src_mask)
+      .src_mask (src_mask),
+      .src_soon (src_soon)
   );
 
   // ==========================================================================
@@ -238,10 +242,11 @@ module scd_bank_timing #(
       .rst_n   (rst_n),
       .src_rem (src_rem),
       .src_mask(src_mask),
+      .src_soon(src_soon),
       .a_upd   (bus_a_upd),
       .b_upd   (bus_b_upd),
       .mask    (bus_mask),
-      .hint    (bus_hint)
+      .soon    (bus_hint)
   );
 
   wire [NP-1:0] rtw_mask = bus_mask[B_RTW*NP+:NP];
@@ -296,6 +301,7 @@ module scd_bank_timing #(
           .rst_n      (rst_n),
           .src_rem    (src_rem),
           .src_mask   (src_mask),
+          .src_soon   (src_soon),
           .a_placed   (a_placed),
           .a_rank     (a_rank),
           .c_placed   (c_placed),
@@ -352,6 +358,7 @@ module scd_bank_timing #(
           .rst_n   (rst_n),
           .src_rem (src_rem),
           .src_mask(src_mask),
+          .src_soon(src_soon),
           .a_hit   (a_group_hit[g]),
           .c_hit   (c_group_hit[g]),
           .c_write (c_write),
@@ -388,6 +395,7 @@ module scd_bank_timing #(
           .allowed       (allowed),
           .src_rem       (src_rem),
           .src_mask      (src_mask),
+          .src_soon      (src_soon),
           .a_hit         (a_bank_hit[b]),
           .p_hit         (p_bank_hit[b]),
           .c_hit         (c_bank_hit[b]),
@@ -450,6 +458,7 @@ module scd_bank_timing #(
       assign ref_mask[r*NP+:NP]  = closed_and & rank_pre_mask[r*NP+:NP];
       assign sre_mask[r*NP+:NP]  = closed_and & pde_mask[r*NP+:NP];
       assign mrs_mask[r*NP+:NP]  = closed_and & rank_mrs_mask[r*NP+:NP];
+      assign rank_rd_none[r]     = ~|(allowed & rank_rd_mask[r*NP+:NP]);
     end
   endgenerate
 

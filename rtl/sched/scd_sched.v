@@ -46,6 +46,7 @@ module scd_sched #(
     input wire [           RANKS*`SCD_BANK_GROUPS*BANKS_PER_GROUP-1:0] bank_wr_ok,
     input wire [           RANKS*`SCD_BANK_GROUPS*BANKS_PER_GROUP-1:0] bank_act_ok,
     input wire [           RANKS*`SCD_BANK_GROUPS*BANKS_PER_GROUP-1:0] bank_pre_ok,
+    input wire [                                            RANKS-1:0] rank_rd_none,
 
     // column candidate
     output wire                  m_cas_valid,
@@ -235,6 +236,19 @@ module scd_sched #(
   wire [`SCD_ROW_W-1:0] act_row_reg;
   wire                  fwd_fire;
 
+  // A read on show to a rank with no legal read phase in this clock is
+  // refused by the bank unit, so its entry and its bank group may be picked
+  // again at once.
+  reg                   cas_refused;
+  integer               rr;
+
+  always @(*) begin
+    cas_refused = 1'b0;
+    for (rr = 0; rr < RANKS; rr = rr + 1) begin
+      if (m_cas_rank == rr[0]) cas_refused = ~m_cas_write & rank_rd_none[rr];
+    end
+  end
+
   // entry state read by the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RD_ENTRIES-1:0] rd_failed;
@@ -298,6 +312,7 @@ module scd_sched #(
       .cas_valid         (cas_valid_reg),
       .cas_queue         (cas_queue_reg),
       .cas_index         (cas_index_reg),
+      .cas_refused       (cas_refused),
       .cas_fire          (cas_fire),
       .act_fire          (act_fire),
       .act_bank          (act_bank_reg),
@@ -409,6 +424,7 @@ module scd_sched #(
       .bank_wr_ok        (bank_wr_ok),
       .bank_act_ok       (bank_act_ok),
       .bank_pre_ok       (bank_pre_ok),
+      .cas_refused       (cas_refused),
       .slot_valid        (slot_valid),
       .slot_cmd          (slot_cmd),
       .slot_rank         (slot_rank),

@@ -31,6 +31,7 @@ module scd_sched_bank_ok #(
     input wire [BANKS-1:0] bank_pre_ok,
     input wire [BANKS-1:0] hit_any,
     input wire [BANKS-1:0] reserved,
+    input wire             cas_refused,
 
     // candidates on show
     input wire              cas_valid,
@@ -120,7 +121,8 @@ module scd_sched_bank_ok #(
   // ==========================================================================
   // The candidates on show are not yet in the bank unit's hints, so their
   // effects are masked here: the bank group of a column command (tCCD_L),
-  // the group of an activate (tRRD_L), and every bank they touch.
+  // the group of an activate (tRRD_L), and every bank they touch. A read
+  // that the bank unit refuses in this clock masks no column command.
   wire [GROUP_W-1:0] cas_group = cas_bank[BANK_W-1:BA_BITS];
   wire [GROUP_W-1:0] act_group = act_bank[BANK_W-1:BA_BITS];
 
@@ -149,9 +151,11 @@ module scd_sched_bank_ok #(
       wire shown_act_bank = act_valid & (act_bank == BANK_ID);
       wire shown_pre_bank = pre_valid & (pre_bank == BANK_ID);
       wire shown_cas_group = cas_valid & (cas_group == GROUP_ID);
+      wire placed_cas_bank = shown_cas_bank & ~cas_refused;
+      wire placed_cas_group = shown_cas_group & ~cas_refused;
       wire shown_act_group = act_valid & (act_group == GROUP_ID);
-      wire cas_block = shown_cas_group | shown_pre_bank | shown_act_bank |
-          (shown_cas_bank & cas_ap_bank[gb]);
+      wire cas_block = placed_cas_group | shown_pre_bank | shown_act_bank |
+          (placed_cas_bank & cas_ap_bank[gb]);
 
       assign hold_bank[gb] = rank_hold[RANK_ID];
       assign cas_rd_bank_ok[gb] = bank_open[gb] & bank_rd_ok[gb] & ~hold_bank[gb] & ~cas_block &

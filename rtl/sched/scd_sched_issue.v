@@ -28,6 +28,7 @@ module scd_sched_issue #(
     input wire [BANKS-1:0] bank_wr_ok,
     input wire [BANKS-1:0] bank_act_ok,
     input wire [BANKS-1:0] bank_pre_ok,
+    input wire             cas_refused,
 
     // slot bus
     input wire [           `SCD_PHASES-1:0] slot_valid,
@@ -282,6 +283,7 @@ module scd_sched_issue #(
       .bank_pre_ok    (bank_pre_ok),
       .hit_any        (hit_any),
       .reserved       (reserved_reg),
+      .cas_refused    (cas_refused),
       .cas_valid      (cas_valid_reg),
       .cas_bank       (cas_bank_reg),
       .cas_ap_bank    (cas_ap_bank_reg),

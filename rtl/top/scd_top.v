@@ -351,6 +351,7 @@ module scd_top #(
   wire [BANKS-1:0]                        bank_wr_ok;
   wire [BANKS-1:0]                        bank_act_ok;
   wire [BANKS-1:0]                        bank_pre_ok;
+  wire [RANKS-1:0]                        rank_rd_none;
 
   // maintenance ports of the bank unit, requests before and after the holds
   wire [NMNT-1:0]                         mnt_req;
@@ -945,6 +946,7 @@ module scd_top #(
       .bank_wr_ok    (bank_wr_ok),
       .bank_act_ok   (bank_act_ok),
       .bank_pre_ok   (bank_pre_ok),
+      .rank_rd_none  (rank_rd_none),
       .m_cas_valid   (cas_valid),
       .m_cas_write   (cas_write),
       .m_cas_tag     (cas_tag),
@@ -1065,6 +1067,7 @@ module scd_top #(
       .bank_wr_ok    (bank_wr_ok),
       .bank_act_ok   (bank_act_ok),
       .bank_pre_ok   (bank_pre_ok),
+      .rank_rd_none  (rank_rd_none),
       .m_slot_valid  (slot_valid),
       .m_slot_cmd    (slot_cmd),
       .m_slot_rank   (slot_rank),

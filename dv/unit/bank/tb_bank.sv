@@ -68,6 +68,7 @@ module tb_bank_env #(
   logic [                BANKS-1:0] bank_wr_ok;
   logic [                BANKS-1:0] bank_act_ok;
   logic [                BANKS-1:0] bank_pre_ok;
+  logic [                RANKS-1:0] rank_rd_none;
   logic [                   NP-1:0] slot_valid;
   logic [        NP*`SCD_CMD_W-1:0] slot_cmd;
   logic [                   NP-1:0] slot_rank;
@@ -129,6 +130,7 @@ module tb_bank_env #(
       .bank_wr_ok    (bank_wr_ok),
       .bank_act_ok   (bank_act_ok),
       .bank_pre_ok   (bank_pre_ok),
+      .rank_rd_none  (rank_rd_none),
       .m_slot_valid  (slot_valid),
       .m_slot_cmd    (slot_cmd),
       .m_slot_rank   (slot_rank),
@@ -158,7 +160,6 @@ module tb_bank_env #(
   } cmd_t;
 
   bank_model model;
-  bank_model model_d1;
   tim_t      tim;
   cmd_t      mq           [ NMNT] [$];
   cmd_t      expect_q     [    $];
@@ -341,28 +342,27 @@ module tb_bank_env #(
     return -1;
   endfunction
 
-  // The hints describe the clock after this one, from commands placed up to
-  // the clock before the previous one.
+  // The hints describe the clock after this one, from every command placed
+  // up to the previous clock.
   function automatic bit legal_next_next(int cmd, int r, int g, int ba);
     longint base = 4 * (cyc + 2);
     for (int p = 0; p < NP; p++) begin
       if (tim.gear && (p % 2) != 0) continue;
-      if (model_d1.check(cmd, r, g, ba, 0, base + p, 0) == "") return 1;
+      if (model.check(cmd, r, g, ba, 0, base + p, 0) == "") return 1;
     end
     return 0;
   endfunction
 
   task automatic check_hints();
     int r, g, ba;
-    if (model_d1 == null) return;
     for (int b = 0; b < BANKS; b++) begin
       r  = b / (4 * BPG);
       g  = (b / BPG) % 4;
       ba = b % BPG;
       if (bank_open[b] != model.open[b]) fail($sformatf("bank_open[%0d] is %b", b, bank_open[b]));
-      if (!model.r_cke[r] || !model_d1.r_cke[r] || mpr[r]) continue;
+      if (!model.r_cke[r] || mpr[r]) continue;
       hint_checks++;
-      if (model_d1.open[b]) begin
+      if (model.open[b]) begin
         if (bank_rd_ok[b] != legal_next_next(`SCD_CMD_RD, r, g, ba))
           fail($sformatf("bank_rd_ok[%0d] is %b", b, bank_rd_ok[b]));
         if (bank_wr_ok[b] != legal_next_next(`SCD_CMD_WR, r, g, ba))
@@ -484,7 +484,6 @@ module tb_bank_env #(
     int c, r, g, ba, addr, src, tag;
     string why;
     if (slot_reset_n !== prev_reset_n) fail("slot_reset_n does not follow dram_reset_n");
-    model_d1 = new model;
     for (int p = 0; p < NP; p++) begin
       if (slot_valid[p]) begin
         c    = slot_cmd[p*`SCD_CMD_W+:`SCD_CMD_W];
@@ -1430,6 +1429,115 @@ module tb_bank_env #(
   endtask
 
   // --------------------------------------------------------------------------
+  // Read spacing with a scheduler pick
+  // --------------------------------------------------------------------------
+  // Shows three reads as the scheduler does. A read is picked one clock
+  // before it is shown, oldest first, from the bank hints of the pick clock.
+  // The pick skips the other reads of the bank group on show, and the read
+  // on show itself unless rank_rd_none shows that it cannot be placed. The
+  // first two reads share bank group 0 of rank 0, and the third reaches the
+  // queue in the clock the second is first shown.
+  task automatic sched_reads(input int r2, output longint ck[3]);
+    int     rank     [3];
+    int     group    [3];
+    bit     done     [3];
+    bit     pending  [3];
+    int     shown;
+    int     pick;
+    int     n;
+    int     start;
+    bit     skip;
+    rank  = '{0, 0, r2};
+    group = '{0, 0, 1};
+    done  = '{0, 0, 0};
+    pending = '{1, 1, 0};
+    ck = '{NEVER, NEVER, NEVER};
+    start = log_q.size();
+    shown = 0;
+    n = 0;
+    while (!(done[0] && done[1] && done[2]) && n < 200) begin
+      clear_sched();
+      if (shown >= 0) offer_cas(0, rank[shown], group[shown], 0, 16 + shown);
+      if (shown == 1) pending[2] = 1;
+      #1;
+      if (shown >= 0 && cas_accept) done[shown] = 1;
+      pick = -1;
+      for (int i = 0; i < 3; i++) begin
+        if (pick >= 0 || !pending[i] || done[i]) continue;
+        skip = 0;
+        if (shown >= 0) begin
+          if (i == shown) skip = !rank_rd_none[rank[i]];
+          else skip = (group[i] == group[shown]) && (rank[i] == rank[shown]);
+        end
+        if (!skip && bank_rd_ok[bank_of(rank[i], group[i], 0)]) pick = i;
+      end
+      tick();
+      shown = pick;
+      n++;
+    end
+    clear_sched();
+    idle(2);
+    if (n >= 200) fail("read spacing: reads not placed");
+    for (int i = start; i < log_q.size(); i++)
+      if (log_q[i].cmd == `SCD_CMD_RD && log_q[i].tag >= 16 && log_q[i].tag < 19)
+        ck[log_q[i].tag-16] = log_ck[i];
+  endtask
+
+  // A lone read due 5 to 16 CK after the previous read, by tCCD_S in one
+  // rank or by 4 CK plus R2R_RANK across ranks, is placed at that CK. The
+  // first read sets the phase of the second through tCCD_L, which runs from
+  // 8 to 11 CK.
+  task automatic test_read_spacing();
+    longint ck[3];
+    int gap;
+    int want1;
+    int bad;
+    int cases;
+    cfg_feat = '0;
+    load_profile(PROFILE_DDR4_3200);
+    cfg_dfi[`SCD_DFI_RDLAT_R0] = 8'd24;
+    cfg_dfi[`SCD_DFI_RDLAT_R1] = 8'd24;
+    do_reset();
+    tight_on = 1;
+    wake_ranks();
+    open_groups(0);
+    open_groups(1);
+    bad = 0;
+    cases = 0;
+    for (int other = 0; other < 2; other++) begin
+      for (gap = 5; gap <= 16; gap++) begin
+        for (int lead = 8; lead < 12; lead++) begin
+          if (other) begin
+            set_tim("CCD_S", 4);
+            set_tim("R2R", gap - 4);
+          end else begin
+            set_tim("CCD_S", gap);
+            set_tim("R2R", 2);
+          end
+          set_tim("CCD_L", lead);
+          tim = decode_tim(cfg_tim, cfg_feat, 1, cfg_dfi);
+          model.t = tim;
+          idle(12);
+          sched_reads(other, ck);
+          want1 = (tim.ccd_l > tim.ccd_s) ? tim.ccd_l : tim.ccd_s;
+          if (want1 < 4) want1 = 4;
+          cases++;
+          if (ck[1] - ck[0] != want1 || ck[2] - ck[1] != gap) begin
+            bad++;
+            fail($sformatf(
+                 "read spacing: %s %0d, tCCD_L %0d: reads %0d and %0d CK apart, expected %0d and %0d",
+                 other ? "R2R_RANK" : "tCCD_S", other ? gap - 4 : gap, lead, ck[1] - ck[0],
+                 ck[2] - ck[1], want1, gap));
+          end
+        end
+      end
+    end
+    $display("BPG%0d read spacing %0d pairs, %0d placed late or early", BPG, cases, bad);
+    load_profile(PROFILE_DDR4_3200);
+    idle(10);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Program
   // --------------------------------------------------------------------------
   int seed;
@@ -1492,6 +1600,7 @@ module tb_bank_env #(
       test_exit_hold();
       test_power();
       test_read_runs();
+      test_read_spacing();
     end
     hint_on = 1;
     random_run("ddr4-3200", PROFILE_DDR4_3200, 0, 0, 0, 5000);

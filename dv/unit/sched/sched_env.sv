@@ -158,6 +158,7 @@ module sched_env #(
       .bank_wr_ok    (bank_wr_ok),
       .bank_act_ok   (bank_act_ok),
       .bank_pre_ok   (bank_pre_ok),
+      .rank_rd_none  ('0),
       .m_cas_valid   (m_cas_valid),
       .m_cas_write   (m_cas_write),
       .m_cas_tag     (m_cas_tag),
