@@ -80,6 +80,52 @@ Module                        Contents
 ``scd_bank_run``              Read run count and the wait after a full run
 ============================  ===================================================
 
+Each timer holds two registered phase masks, the legal phases of the
+current clock and those of the next clock. A placed command loads both.
+``scd_bank_delay`` forms both masks for every phase side by side, and the
+placed phase selects them, so the second mask adds no logic between the
+placement and the timer registers. The ready hints of a bank
+(``bank_act_ok``, ``bank_rd_ok``, ``bank_wr_ok`` and ``bank_pre_ok``) are
+the AND of the next-clock masks of its bank, bank group and rank timers,
+reduced over the allowed phases. They therefore hold every command placed
+up to the previous clock, and only the candidates on show are missing from
+them. The hints leave the unit through this AND-OR of about four gates
+after the timer registers and enter the scheduler's picks. They are not on
+the path from the placement into the scheduler's issue.
+
+The bank unit also reports, for each rank, that no read of the rank has a
+legal phase in the current clock (``rank_rd_none``). It is the rank's read
+mask from the rank timers and the read run timer, reduced over the allowed
+phases, so a read on show to such a rank is refused whatever its bank. The
+scheduler then treats that read as not in flight. The read queue may pick
+it again in the same clock, and its bank group is not masked from the
+column pick. The table below lists the signals between the bank unit and
+the scheduler that take part.
+
+==================  ======  ==================================================
+Signal              Width   Contents
+==================  ======  ==================================================
+``bank_rd_ok``      BANKS   A read to the bank has a legal phase in the next
+                            clock, from the commands placed up to the
+                            previous clock
+``bank_wr_ok``      BANKS   The same for a write
+``bank_act_ok``     BANKS   The same for an activate, masked with the rank's
+                            activate hold
+``bank_pre_ok``     BANKS   The same for a precharge
+``rank_rd_none``    RANKS   No read of the rank has a legal phase in the
+                            current clock
+==================  ======  ==================================================
+
+With both, a lone read is placed at its earliest legal CK. Before them a
+read due 8 to 11 CK after the previous read was picked on a hint that did
+not yet hold the previous read. It was refused in the next clock and kept
+out of that clock's pick as a read in flight, so it was placed 12 CK after
+the previous read. A read to the other rank is placed 4 CK plus R2R_RANK
+after the previous read. This gap is the rank switch rule, not a loss of
+the placement, because R2R_RANK counts the idle CK on the data bus between
+the two bursts (interface specification, sections 5.3 and 7.1), and the
+timing rules of the verification plan check the same gap.
+
 The read run limit is kept by ``scd_bank_run``. It holds the nominal end of
 the last read burst, in CK from phase 0 of the current clock, and the
 number of reads in its run, which is cleared once the end has passed. The
@@ -129,6 +175,8 @@ pick (``cas_ap_bank_reg``). The precharge pick path now has +219 ps.
 The worst path of ``scd_bank`` starts at a maintenance bank group input
 (``mnt_bg``) and passes the maintenance legality, the scheduler command
 placement and the activate load value before it reaches a bank timer.
+Neither ``scd_bank`` nor the whole design has been synthesized since the
+ready hints were formed from the next-clock masks (section 3).
 
 The worst path of ``scd_datapath`` runs from the head pointer of the read
 tag walk (``u_tag``) through ``word_busy`` and the forward handshake to

@@ -87,11 +87,15 @@ tb_sched        every ordering rule with directed cases, no entry issued
                 bound, rollback, write retention and read failures, random
                 streams at full and small size
 tb_bank         an independent timing model checks every placed command,
-                the ready hints and the slot bus, at two and four banks
-                per group, with gear-down, power states, BL10 write timing
-                with TIM12, the DDR4-1600 interleaved read, and read
-                streams past ``SCD_RD_RUN`` on one rank, across a rank
-                switch and in gear-down with the gap after each run
+                the ready hints of the next clock, ``rank_rd_none`` and the
+                slot bus, at two and four banks per group, with gear-down,
+                power states, BL10 write timing with TIM12, the DDR4-1600
+                interleaved read, read streams past ``SCD_RD_RUN`` on one
+                rank, across a rank switch and in gear-down with the gap
+                after each run, and a lone read 5 to 16 CK after the
+                previous one, by tCCD_S or by the rank switch, shown by a
+                pick that follows the scheduler's and placed at the CK the
+                timing rules give
 tb_refresh_pm   postponement and pull-in limits, urgent refresh under
                 traffic, 2x and 4x refresh, power-down and self-refresh
                 entry and exit, ZQCS interval, drift windows, self-refresh
@@ -564,6 +568,16 @@ freeze, and the MR3 restore then waits for every bank of the rank to close.
 ``mrs_pda_exit_reads`` fails at cycle 1,263 on the DDR4 model's check, with
 an ACT at CK 5,054 that was legal only from CK 5,070. Both pass on the tree.
 The minimal build was not run before the change.
+
+The read spacing case of ``tb_bank`` (96 pairs: tCCD_S or 4 CK plus
+R2R_RANK from 5 to 16 CK, each after a read whose phase tCCD_L sets) was
+run on a copy of the tree before the next-clock hints and ``rank_rd_none``.
+That tree has no ``rank_rd_none``, so the testbench's pick saw it low. The
+case fails at cycle 1,100 (tCCD_S 5 after a read at phase 3, placed 9 CK
+after it), and the first pair 8 CK apart fails at cycle 1,274 (placed 12 CK
+after it). The hint checks of that run fail from cycle 4, because the hints
+of that tree described the commands placed up to two clocks before. On the
+tree every pair is placed at its CK.
 
 The earlier failure of ``maint_redo_two`` at its clean-up MRS, a PREA sent
 to rank 0 in write leveling mode, was seen on the tree before 127aac7

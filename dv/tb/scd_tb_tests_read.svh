@@ -330,14 +330,12 @@
   // in bank groups 0 to n - 1 of rank 0 and go back to back at tCCD_S 4 CK.
   // At the other positions the first read is on rank 1 and the others in
   // bank groups 0 and 1 of rank 0, so the rank switch spaces the first two
-  // and tCCD_S 4 CK the last two. A rank switch was placed R2R_RANK + 4 CK
-  // after the previous read, so R2R_RANK is set to k. A lone read due 8 to 11 CK after the previous one, by
-  // tCCD_S or by R2R_RANK, was placed 12 CK after it, so pairs at positions
-  // 4 to 7 have not been placed. Read ODT is off, because the ODT pin of a rank
-  // that reads 5 CK after the other rank would not fall in time. PAR_WIN 2
-  // is shorter than the read return time. No shifted line may be
-  // delivered, and every line must come back intact after the read return
-  // recovery.
+  // and tCCD_S 4 CK the last two. A rank switch is placed 4 CK plus
+  // R2R_RANK after the previous read, so R2R_RANK is set to k. Read ODT is
+  // off, because the ODT pin of a rank that reads 5 CK after the other rank
+  // would not fall in time. PAR_WIN 2 is shorter than the read return time.
+  // No shifted line may be delivered, and every line must come back intact
+  // after the read return recovery.
   task automatic test_rd_shift_positions(input int n, input int low, input int high);
     bit [39:0] lines[$];
     bit [39:0] opens[$];

@@ -373,6 +373,11 @@ module tb_bank_env #(
       end
       if (bank_pre_ok[b] != legal_next_next(`SCD_CMD_PRE, r, g, ba))
         fail($sformatf("bank_pre_ok[%0d] is %b", b, bank_pre_ok[b]));
+
+      // The scheduler picks a refused read again, so a rank shown without a
+      // legal read must have none at any bank.
+      if (rank_rd_none[r] && model.open[b] && first_legal(`SCD_CMD_RD, r, g, ba, 0) >= 0)
+        fail($sformatf("rank_rd_none[%0d] with a legal read at bank %0d", r, b));
     end
   endtask
 
