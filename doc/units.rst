@@ -78,12 +78,16 @@ clears ``wr_free_ge2`` for up to 8 clocks. ``wr_free_ge1`` is cleared too,
 except in a clock that carries a write insert, so that the merge can finish.
 
 The bank unit exports, registered, the open state and open row of every bank
-(``bank_open``, ``bank_row``) and four ready vectors. ``bank_rd_ok[b]``
-means that a read to bank ``b``, with its row open, would be legal at some
-phase of the next clock, checked against every bank, bank group, rank and
-data bus resource but not against other commands of that clock. The write,
-activate and precharge vectors are defined the same way. They are hints for
-first-ready picking, and the bank unit still has the final word.
+(``bank_open``, ``bank_row``), and four ready vectors formed from its timer
+registers. ``bank_rd_ok[b]`` means that a read to bank ``b``, with its row
+open, would be legal at some phase of the next clock, checked against every
+bank, bank group, rank and data bus resource and every command placed up to
+the previous clock, but not against the commands of the current clock. The
+write, activate and precharge vectors are defined the same way. They are
+hints for first-ready picking, and the bank unit still has the final word.
+``rank_rd_none[r]`` means that no read of rank ``r`` has a legal phase in
+the current clock, so a read on show to that rank is not accepted, and the
+scheduler may pick its entry again in the same clock.
 
 ``rank_hold[r]`` keeps every scheduler candidate off rank ``r``. It is the OR
 of the refresh unit's hold (refresh sequence, power-down, self-refresh) and

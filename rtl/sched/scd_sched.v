@@ -239,15 +239,7 @@ module scd_sched #(
   // A read on show to a rank with no legal read phase in this clock is
   // refused by the bank unit, so its entry and its bank group may be picked
   // again at once.
-  reg                   cas_refused;
-  integer               rr;
-
-  always @(*) begin
-    cas_refused = 1'b0;
-    for (rr = 0; rr < RANKS; rr = rr + 1) begin
-      if (m_cas_rank == rr[0]) cas_refused = ~m_cas_write & rank_rd_none[rr];
-    end
-  end
+  wire                  cas_refused = ~m_cas_write & rank_rd_none[m_cas_rank];
 
   // entry state read by the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
