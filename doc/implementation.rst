@@ -116,7 +116,11 @@ Signal              Width   Contents
                             current clock
 ==================  ======  ==================================================
 
-With both, a lone read is placed at its earliest legal CK. Before them a
+With both, a lone read that waits only for the timing of its rank or bank
+group (tCCD_S, tCCD_L, the rank switch, the write-to-read gaps and the read
+run) is placed at its earliest legal CK. A read refused for a maintenance
+command of its rank in the same clock is still kept out of one pick. Before
+the next-clock hints a
 read due 8 to 11 CK after the previous read was picked on a hint that did
 not yet hold the previous read. It was refused in the next clock and kept
 out of that clock's pick as a read in flight, so it was placed 12 CK after
