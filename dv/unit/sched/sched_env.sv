@@ -64,6 +64,7 @@ module sched_env #(
   logic                                    wr_free_ge2;
   logic [                  `SCD_IDX_W-1:0] wr_free_idx;
   logic [                       RANKS-1:0] rank_hold;
+  logic [                       RANKS-1:0] rank_rd_none;
   logic [                       BANKS-1:0] bank_open;
   logic [            BANKS*`SCD_ROW_W-1:0] bank_row;
   logic [                       BANKS-1:0] bank_rd_ok;
@@ -158,7 +159,7 @@ module sched_env #(
       .bank_wr_ok    (bank_wr_ok),
       .bank_act_ok   (bank_act_ok),
       .bank_pre_ok   (bank_pre_ok),
-      .rank_rd_none  ('0),
+      .rank_rd_none  (rank_rd_none),
       .m_cas_valid   (m_cas_valid),
       .m_cas_write   (m_cas_write),
       .m_cas_tag     (m_cas_tag),
@@ -346,8 +347,13 @@ module sched_env #(
     cas_bank_now = bank_of(m_cas_rank, m_cas_bg, m_cas_ba);
     act_bank_now = bank_of(m_act_rank, m_act_bg, m_act_ba);
     pre_bank_now = bank_of(m_pre_rank, m_pre_bg, m_pre_ba);
+    // While candidates are refused at random, a rank also takes no read in
+    // one clock of eight and says so on rank_rd_none, as the bank unit does
+    // after a read spaced 8 CK or more.
+    for (int r = 0; r < RANKS; r++)
+      rank_rd_none[r] = (reject_pct != 0) && (reject_roll[24+3*r+:3] == 3'd0);
     cas_accept = m_cas_valid && cas_legal(cyc, cas_bank_now, m_cas_write) &&
-        (reject_roll[6:0] >= 7'(reject_pct));
+        (reject_roll[6:0] >= 7'(reject_pct)) && !(!m_cas_write && rank_rd_none[m_cas_rank]);
     pre_accept = m_pre_valid && pre_legal(cyc, pre_bank_now) &&
         !(cas_accept && cas_bank_now == pre_bank_now) && (reject_roll[14:8] >= 7'(reject_pct));
     act_accept = m_act_valid && act_legal(cyc, act_bank_now) &&
