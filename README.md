@@ -108,6 +108,12 @@ unless the row says otherwise.
 | Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 100 % of 594 delays within 2 taps and 54 of 54 devices within one VREFDQ step, in both builds | `train_accuracy` |
 | Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 7.0 % (46.8 % clean, 43.5 % with 9 faults); two ranks: 6.5 % (47.4 % clean, 44.3 % with 9 faults); zero mismatches in both | `alert_accept_1rank`, `alert_accept_2rank` |
 
+On the tree with the next-clock ready hints of the bank unit, runs of the
+target tests alone in the default build gave 92.7 % for `target_stream`,
+43.1 % for `target_random` and 11.5 clocks for `target_latency`, against
+92.1 %, 42.9 % and 11.5 clocks from the same runs on the tree before. In
+the minimal build the tree before gave 92.1 % and 43.6 %.
+
 The random-traffic figure is bounded by tFAW: every random line needs its
 own activate, and four activates per tFAW allow at most 16/34 = 47.1 % of
 the bus on one rank. `doc/performance.rst` breaks the idle bus time down by
@@ -118,9 +124,10 @@ tests over both builds. Its last full run (bash .ci/run, CI=true, on the
 tree with the read run limit, the run hold, the wake order and the PROBE
 clear, before the rows M89 to M102 and the saturation check of `qos_urgent`
 below) passed every unit test and 135 top-level runs. Four failing runs are
-listed in the known issues: `rd_shift_chain_window` (the bank unit places a
+listed in the known issues: `rd_shift_chain_window` (the bank unit placed a
 lone read due 8 to 11 CK after the previous one 12 CK after it, so the test
-cannot place its pairs for positions 4 to 7) and `qos_weights` (32
+could not place its pairs for positions 4 to 7; it passes in the default
+build since the next-clock ready hints) and `qos_weights` (32
 single-line reads per port cannot keep the ports waiting at the arbiter, so
 the shares follow read queue occupancy; `qos_weights_burst` keeps them
 waiting and gets 6.7, 13.3, 26.6 and 53.3 % for weights 1, 2, 4 and 8),
@@ -142,7 +149,9 @@ of the mutant table, 87 are killed by their unit tests and the Yosys
 equivalence passes prove the other 10 equivalent (`make mutants` on this
 tree, JOBS=4, 21 min 21 s wall and 80 CPU-minutes, with M57 proved by
 `equiv.sh` alone after its script was given the read run module); none is
-waived.
+waived. M103, added with the next-clock ready hints of the bank unit, is
+killed by `tb_bank` (`dv/mutants/run.sh M103` alone), and `make mutants`
+has not been run again since.
 
 `make formal` runs six SymbiYosys proof tasks at two banks per group and
 four read and four write entries. Every task is bounded at the depth given.
