@@ -112,7 +112,7 @@ On the tree with the next-clock ready hints of the bank unit, runs of the
 target tests alone in the default build gave 92.7 % for `target_stream`,
 43.1 % for `target_random` and 11.5 clocks for `target_latency`, against
 92.1 %, 42.9 % and 11.5 clocks from the same runs on the tree before. In
-the minimal build the tree before gave 92.1 % and 43.6 %.
+the minimal build they gave 92.7 % and 43.1 %, against 92.1 % and 43.6 %.
 
 The random-traffic figure is bounded by tFAW: every random line needs its
 own activate, and four activates per tFAW allow at most 16/34 = 47.1 % of
@@ -126,8 +126,8 @@ clear, before the rows M89 to M102 and the saturation check of `qos_urgent`
 below) passed every unit test and 135 top-level runs. Four failing runs are
 listed in the known issues: `rd_shift_chain_window` (the bank unit placed a
 lone read due 8 to 11 CK after the previous one 12 CK after it, so the test
-could not place its pairs for positions 4 to 7; it passes in the default
-build since the next-clock ready hints) and `qos_weights` (32
+could not place its pairs for positions 4 to 7; it passes in both builds
+since the next-clock ready hints) and `qos_weights` (32
 single-line reads per port cannot keep the ports waiting at the arbiter, so
 the shares follow read queue occupancy; `qos_weights_burst` keeps them
 waiting and gets 6.7, 13.3, 26.6 and 53.3 % for weights 1, 2, 4 and 8),
