@@ -87,11 +87,15 @@ tb_sched        every ordering rule with directed cases, no entry issued
                 bound, rollback, write retention and read failures, random
                 streams at full and small size
 tb_bank         an independent timing model checks every placed command,
-                the ready hints and the slot bus, at two and four banks
-                per group, with gear-down, power states, BL10 write timing
-                with TIM12, the DDR4-1600 interleaved read, and read
-                streams past ``SCD_RD_RUN`` on one rank, across a rank
-                switch and in gear-down with the gap after each run
+                the ready hints of the next clock, ``rank_rd_none`` and the
+                slot bus, at two and four banks per group, with gear-down,
+                power states, BL10 write timing with TIM12, the DDR4-1600
+                interleaved read, read streams past ``SCD_RD_RUN`` on one
+                rank, across a rank switch and in gear-down with the gap
+                after each run, and a lone read 5 to 16 CK after the
+                previous one, by tCCD_S or by the rank switch, shown by a
+                pick that follows the scheduler's and placed at the CK the
+                timing rules give
 tb_refresh_pm   postponement and pull-in limits, urgent refresh under
                 traffic, 2x and 4x refresh, power-down and self-refresh
                 entry and exit, ZQCS interval, drift windows, self-refresh
@@ -588,6 +592,16 @@ freeze, and the MR3 restore then waits for every bank of the rank to close.
 ``mrs_pda_exit_reads`` fails at cycle 1,263 on the DDR4 model's check, with
 an ACT at CK 5,054 that was legal only from CK 5,070. Both pass on the tree.
 The minimal build was not run before the change.
+
+The read spacing case of ``tb_bank`` (96 pairs: tCCD_S or 4 CK plus
+R2R_RANK from 5 to 16 CK, each after a read whose phase tCCD_L sets) was
+run on a copy of the tree before the next-clock hints and ``rank_rd_none``.
+That tree has no ``rank_rd_none``, so the testbench's pick saw it low. The
+case fails at cycle 1,100 (tCCD_S 5 after a read at phase 3, placed 9 CK
+after it), and the first pair 8 CK apart fails at cycle 1,274 (placed 12 CK
+after it). The hint checks of that run fail from cycle 4, because the hints
+of that tree described the commands placed up to two clocks before. On the
+tree every pair is placed at its CK.
 
 The earlier failure of ``maint_redo_two`` at its clean-up MRS, a PREA sent
 to rank 0 in write leveling mode, was seen on the tree before 127aac7
@@ -1616,7 +1630,7 @@ axi_port    7     7       0           0
 arb_map     4     4       0           0
 datapath    14    12      2           0
 dfi         5     4       1           0
-bank        12    9       3           0
+bank        13    10      3           0
 sched       18    17      1           0
 refresh_pm  3     3       0           0
 init        2     2       0           0
@@ -1627,7 +1641,7 @@ drift       3     2       1           0
 wcrc        2     2       0           0
 ecc_log     2     2       0           0
 scrub       2     2       0           0
-Total       99    89      10          0
+Total       100   90      10          0
 ==========  ====  ======  ==========  =========
 
 M91 was drawn on the count decrement of the release queue in
@@ -1644,6 +1658,11 @@ TRN_WAIT1.SETTLE after the PROBE write to 0, and ``tb_drift`` kills it at
 cycle 269,638 (MPR exit 6 clocks after the PROBE write, settle 60). Both
 were run with ``run.sh M103 M104`` (JOBS=1, 147 CPU-seconds of builds and
 14 of runs).
+
+M105 was written by hand on the next-clock mask of ``scd_bank_timer``,
+which loads the current mask in place of the next-clock one after an
+update. ``tb_bank`` kills it at cycle 423 on a ``bank_act_ok`` hint
+(``run.sh M105`` alone).
 
 M101 does not build for the same reason as M56. It was the only candidate
 line of ``scd_bank_timer_array.v``, which therefore has no row. M97 delays
