@@ -104,7 +104,7 @@ results.
 Unit                Cells                    Slack, slow   Slack, fast
 ==================  =======================  ============  ============
 ``scd_sched``       237,664                  +125 ps       +901 ps
-``scd_bank``        48,654                   +7 ps         +535 ps
+``scd_bank``        51,075                   -44 ps        +509 ps
 ``scd_datapath``    108,314 and 10 macros    +416 ps       +844 ps
 ``scd_axi_port``    62,315 and 8 macros      +190 ps       +1,023 ps
 ``scd_dfi``         23,480 and 15 macros     +901 ps       +1,346 ps
@@ -126,9 +126,19 @@ the precharge pick reads the rank hold of the previous clock (section 1),
 and the auto-precharge flags of every bank are registered beside the column
 pick (``cas_ap_bank_reg``). The precharge pick path now has +219 ps.
 
-The worst path of ``scd_bank`` starts at a maintenance bank group input
-(``mnt_bg``) and passes the maintenance legality, the scheduler command
-placement and the activate load value before it reaches a bank timer.
+``scd_bank`` misses the slow corner on the current tree by 43.9 ps at 33
+endpoints (1,435.5 ps in all). The worst path (27 levels) starts at a
+maintenance bank input (``mnt_ba[2]``, from ``scd_init``), passes the command placement
+(``u_place``) and the activate load values of the timer lanes
+(``u_timing.u_lanes``) and ends at a timer register of bank 0. The other 31 failing registers are
+also bank timers, and the last endpoint is the ``act_accept`` output
+(-32.0 ps). On the tree before the channel halt the worst path started at
+``mnt_bg`` and had +7 ps. These paths start at a port with 30 % of the period
+as input delay. In the whole-design synthesis below, on the tree before the
+read run limit (``RD_RUN``), the worst path of the design passed the same
+command placement, from the redo queue head of ``scd_init`` into the
+scheduler, with +6.7 ps. The unit has not been synthesized with a smaller
+input budget on ``mnt_ba``.
 
 The worst path of ``scd_datapath`` runs from the head pointer of the read
 tag walk (``u_tag``) through ``word_busy`` and the forward handshake to
@@ -779,13 +789,16 @@ Nine units (above)                ``random_mixed_2rank`` (12)   Pass, 1,874 line
 ``scd_axi_port`` (port 0)         ``ddr4_1600_interleave`` (1)  Pass, 2 lines checked      1.5 s
 ``scd_axi_port`` (port 0)         ``random_mixed_1rank`` (11)   Pass, 2,058 lines checked  15 s
 ``scd_axi_port`` (port 0)         ``random_mixed_2rank`` (12)   Pass, 1,945 lines checked  16 s
+``scd_bank``                      ``ddr4_1600_interleave`` (1)  Pass, 2 lines checked      1.6 s
+``scd_bank``                      ``random_mixed_1rank`` (11)   Pass, 2,034 lines checked  16 s
+``scd_bank``                      ``random_mixed_2rank`` (12)   Pass, 1,940 lines checked  17 s
 ================================  ============================  =========================  =====
 
 The build of the nine units took 24 min on two cores (2,115 CPU-s), 12 min
 of it in Verilator at 2.5 GB. In the build of the 13 units Verilator held
 4.5 GB and was still elaborating after 34 CPU-min, when the run was
-stopped. ``scd_train`` and ``scd_axi_port`` were then built one at a time
-on the current tree, each with ``make netlist-test`` and the random tests
+stopped. ``scd_train``, ``scd_axi_port`` and ``scd_bank`` were then built
+one at a time on the current tree, each with ``make netlist-test`` and the random tests
 run on its simulator. Run times are wall times on the shared machine at a
 load of 11 to 17 (``random_mixed_1rank`` on the ``scd_train`` simulator
 used 15.6 CPU-s of its 155 s). The builds took the following.
@@ -795,6 +808,7 @@ Unit on gates     Wall         CPU      Verilator memory  Build at most
 ================  ===========  =======  ================  =============
 ``scd_train``     19 min 47 s  1,449 s  1.3 GB            3.8 GB
 ``scd_axi_port``  23 min 3 s   1,619 s  1.5 GB            4.1 GB
+``scd_bank``      25 min 19 s  1,907 s  1.5 GB            4.2 GB
 ================  ===========  =======  ================  =============
 
 The last column is the resident memory of the whole build, sampled every
@@ -827,8 +841,8 @@ draws from ``$urandom`` in the same way. Neither this nor a use of the
 payload while its valid is low has been shown, because no input sequence
 was replayed into both builds.
 
-``scd_bank``, ``scd_datapath`` and ``scd_sched`` pass the reset check of
-section 8.2 but have not run a top-level test on gates.
+``scd_datapath`` and ``scd_sched`` have not run a top-level test on
+gates.
 
 Verilator time grows faster than the cell count on these netlists. A
 lint-only run took 50 s on the ``scd_err`` netlist and 334 s on the
