@@ -103,9 +103,9 @@ results.
 ==================  =======================  ============  ============
 Unit                Cells                    Slack, slow   Slack, fast
 ==================  =======================  ============  ============
-``scd_sched``       237,664                  +125 ps       +901 ps
+``scd_sched``       250,493                  -57 ps        +891 ps
 ``scd_bank``        51,075                   -44 ps        +509 ps
-``scd_datapath``    108,314 and 10 macros    +416 ps       +844 ps
+``scd_datapath``    147,359 and 10 macros    -63 ps        +849 ps
 ``scd_axi_port``    62,315 and 8 macros      +190 ps       +1,023 ps
 ``scd_dfi``         23,480 and 15 macros     +901 ps       +1,346 ps
 ``scd_err``         41,192                   +551 ps       +787 ps
@@ -117,8 +117,18 @@ where each run took about 4 minutes and at most 0.6 GB. The other rows come
 from the tree before the channel halt, which added logic to ``scd_sched``
 and ``scd_err``.
 
-The worst path of ``scd_sched`` runs from ``rank_hold`` through the column
-pick into ``m_cas_col`` (39 levels). With the bus direction logic of
+On the current tree ``scd_sched`` has 250,493 cells (237,664 on the tree
+before the channel halt) and misses the slow corner by 57.1 ps at 3
+endpoints (112.1 ps in all). The worst path (41 levels) starts at the row
+of the inserted request (``s_ins_row``), finds the youngest queued write to
+the same line (``u_queues.u_wrq.u_match_pick``) and ends at the free index
+register of the write queue summary (``u_queues.u_wrq.u_sum``). Every
+failing endpoint is reached from a port, and ``s_ins_row`` is driven by a
+register of ``scd_arb_map`` in the whole design.
+
+On the tree before the channel halt the worst path of ``scd_sched`` ran
+from ``rank_hold`` through the column pick into ``m_cas_col`` (39 levels)
+with +125 ps. With the bus direction logic of
 section 5 the scheduler first missed the slow corner by 14.4 ps, from
 ``rank_hold`` through the precharge pick and from ``bank_open`` through the
 auto-precharge choice into ``m_cas_ap``. Both paths are cut by a register:
@@ -140,15 +150,21 @@ command placement, from the redo queue head of ``scd_init`` into the
 scheduler, with +6.7 ps. The unit has not been synthesized with a smaller
 input budget on ``mnt_ba``.
 
-The worst path of ``scd_datapath`` runs from the head pointer of the read
-tag walk (``u_tag``) through ``word_busy`` and the forward handshake to
-``fwd_ready``. The worst path between registers runs from the same pointer
-through the walk into the merge push data of the ECC output register
-(+427 ps), and the worst path from the read word inputs ends at the kind
-field of the ECC output register (+605 ps). The worst path of
-``scd_axi_port`` runs from ``rret_slot`` through the bypass decision into
-``has_pred_reg``. The R outputs are driven by the R register and are not
-among the 1,000 worst endpoints.
+``scd_datapath`` has grown from 108,314 cells on the tree before the
+channel halt to 147,359 on the current tree. The line queue of the read tag
+tracking (``u_tag.u_line``) alone takes 55,885 cells and its tag
+information (``u_tag.u_info``) 27,675. The unit misses the slow corner by
+63.0 ps at 8 endpoints (252.6 ps in all), each reached from a port. The
+worst path (43 levels) starts at the discard time from the error unit
+(``rd_discard_since``), passes the tag walk (``u_tag.u_walk``) and ends at
+the kind field of the ECC output register (``u_rd.out_kind_reg``). No path
+that starts at a register fails. On the tree before the channel halt the
+worst path ended at ``fwd_ready`` with +416 ps, and the read word inputs
+reached the same kind field with +605 ps.
+
+The worst path of ``scd_axi_port`` runs from ``rret_slot`` through the
+bypass decision into ``has_pred_reg``. The R outputs are driven by the R
+register and are not among the 1,000 worst endpoints.
 
 The whole design was synthesized at full size (two ranks, 64 read and 48
 write entries) with ``make synth NUM_CORES=2`` and the same constraints, on
@@ -792,13 +808,16 @@ Nine units (above)                ``random_mixed_2rank`` (12)   Pass, 1,874 line
 ``scd_bank``                      ``ddr4_1600_interleave`` (1)  Pass, 2 lines checked      1.6 s
 ``scd_bank``                      ``random_mixed_1rank`` (11)   Pass, 2,034 lines checked  16 s
 ``scd_bank``                      ``random_mixed_2rank`` (12)   Pass, 1,940 lines checked  17 s
+``scd_datapath``                  ``ddr4_1600_interleave`` (1)  Pass, 2 lines checked      2.1 s
+``scd_datapath``                  ``random_mixed_1rank`` (11)   Pass, 2,034 lines checked  25 s
+``scd_datapath``                  ``random_mixed_2rank`` (12)   Pass, 1,940 lines checked  23 s
 ================================  ============================  =========================  =====
 
 The build of the nine units took 24 min on two cores (2,115 CPU-s), 12 min
 of it in Verilator at 2.5 GB. In the build of the 13 units Verilator held
 4.5 GB and was still elaborating after 34 CPU-min, when the run was
-stopped. ``scd_train``, ``scd_axi_port`` and ``scd_bank`` were then built
-one at a time on the current tree, each with ``make netlist-test`` and the random tests
+stopped. ``scd_train``, ``scd_axi_port``, ``scd_bank`` and
+``scd_datapath`` were then built one at a time on the current tree, each with ``make netlist-test`` and the random tests
 run on its simulator. Run times are wall times on the shared machine at a
 load of 11 to 17 (``random_mixed_1rank`` on the ``scd_train`` simulator
 used 15.6 CPU-s of its 155 s). The builds took the following.
@@ -809,6 +828,7 @@ Unit on gates     Wall         CPU      Verilator memory  Build at most
 ``scd_train``     19 min 47 s  1,449 s  1.3 GB            3.8 GB
 ``scd_axi_port``  23 min 3 s   1,619 s  1.5 GB            4.1 GB
 ``scd_bank``      25 min 19 s  1,907 s  1.5 GB            4.2 GB
+``scd_datapath``  44 min 51 s  2,993 s  2.9 GB            6.0 GB
 ================  ===========  =======  ================  =============
 
 The last column is the resident memory of the whole build, sampled every
@@ -841,8 +861,13 @@ draws from ``$urandom`` in the same way. Neither this nor a use of the
 payload while its valid is low has been shown, because no input sequence
 was replayed into both builds.
 
-``scd_datapath`` and ``scd_sched`` have not run a top-level test on
-gates.
+Verilator elaborated the ``scd_bank`` build in 8 min and the
+``scd_datapath`` build in 23 min, and the C++ compile then took 17 and
+20 min. Verilator stays resident at its peak while the compile runs, so
+the ``scd_datapath`` build reached 6.0 GB with two compile jobs of 1.5 GB
+each.
+
+``scd_sched`` has not run a top-level test on gates.
 
 Verilator time grows faster than the cell count on these netlists. A
 lint-only run took 50 s on the ``scd_err`` netlist and 334 s on the
