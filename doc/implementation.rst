@@ -592,9 +592,12 @@ Netlist                  Outputs  Result  Payload outputs X while the valid is 0
 ``scd_top`` (section 4)  76       Pass    24 outputs, the R and B fields of the four ports
 =======================  =======  ======  ==========================================================
 
-The whole-design netlist is the one of section 4. Its check took 4 min
-21 s in Icarus; on the netlist of an earlier tree, with the same result, the
-peak was 8.5 GB.
+The rows of ``scd_bank``, ``scd_datapath`` and ``scd_sched`` were run
+again on the unit netlists of section 4 that section 8.5 puts on gates,
+with the same result. Their checks took 18 s, 33 s and 75 s, at 0.6, 1.5
+and 2.6 GB. The whole-design netlist is the one of section 4. Its check
+took 4 min 21 s in Icarus; on the netlist of an earlier tree, with the
+same result, the peak was 8.5 GB.
 
 With ``rst_n`` held high from the start instead, 296 output samples of
 ``scd_err`` stay unknown, among them ``m_mnt_valid``, so the check does see
