@@ -814,14 +814,17 @@ Nine units (above)                ``random_mixed_2rank`` (12)   Pass, 1,874 line
 ``scd_datapath``                  ``ddr4_1600_interleave`` (1)  Pass, 2 lines checked      2.1 s
 ``scd_datapath``                  ``random_mixed_1rank`` (11)   Pass, 2,034 lines checked  25 s
 ``scd_datapath``                  ``random_mixed_2rank`` (12)   Pass, 1,940 lines checked  23 s
+``scd_sched``                     ``ddr4_1600_interleave`` (1)  Pass, 2 lines checked      2.9 s
+``scd_sched``                     ``random_mixed_1rank`` (11)   Pass, 2,034 lines checked  35 s
+``scd_sched``                     ``random_mixed_2rank`` (12)   Pass, 1,940 lines checked  36 s
 ================================  ============================  =========================  =====
 
 The build of the nine units took 24 min on two cores (2,115 CPU-s), 12 min
 of it in Verilator at 2.5 GB. In the build of the 13 units Verilator held
 4.5 GB and was still elaborating after 34 CPU-min, when the run was
-stopped. ``scd_train``, ``scd_axi_port``, ``scd_bank`` and
-``scd_datapath`` were then built one at a time on the current tree, each with ``make netlist-test`` and the random tests
-run on its simulator. Run times are wall times on the shared machine at a
+stopped. ``scd_train``, ``scd_axi_port``, ``scd_bank``, ``scd_datapath``
+and ``scd_sched`` were then built one at a time on the current tree, each
+with ``make netlist-test`` and the random tests run on its simulator. Run times are wall times on the shared machine at a
 load of 11 to 17 (``random_mixed_1rank`` on the ``scd_train`` simulator
 used 15.6 CPU-s of its 155 s). The builds took the following.
 
@@ -832,6 +835,7 @@ Unit on gates     Wall         CPU      Verilator memory  Build at most
 ``scd_axi_port``  23 min 3 s   1,619 s  1.5 GB            4.1 GB
 ``scd_bank``      25 min 19 s  1,907 s  1.5 GB            4.2 GB
 ``scd_datapath``  44 min 51 s  2,993 s  2.9 GB            6.0 GB
+``scd_sched``     46 min 54 s  3,727 s  5.4 GB            5.5 GB
 ================  ===========  =======  ================  =============
 
 The last column is the resident memory of the whole build, sampled every
@@ -868,9 +872,18 @@ Verilator elaborated the ``scd_bank`` build in 8 min and the
 ``scd_datapath`` build in 23 min, and the C++ compile then took 17 and
 20 min. Verilator stays resident at its peak while the compile runs, so
 the ``scd_datapath`` build reached 6.0 GB with two compile jobs of 1.5 GB
-each.
+each. The ``scd_sched`` build was therefore split. ``make netlist-test``
+ran Verilator, which elaborated for 27 min 58 s (1,603 CPU-s) and reached
+5.4 GB. Verilator and its make were stopped as the make started, and the
+same make (``make -C build/netlist/obj -f Vscd_tb.mk -j 2``, with the
+optimization flags of the top level) was run alone on the generated C++.
+It took 18 min 56 s (2,124 CPU-s) and at most 3.6 GB. The three tests
+then ran on ``build/netlist/obj/sim`` with the run flags of the top-level
+tests. The wall and CPU figures of the table are the sums of the two
+steps.
 
-``scd_sched`` has not run a top-level test on gates.
+The ``scd_bank``, ``scd_datapath`` and ``scd_sched`` builds give the same
+request, line and command counts for each seed.
 
 Verilator time grows faster than the cell count on these netlists. A
 lint-only run took 50 s on the ``scd_err`` netlist and 334 s on the
