@@ -113,9 +113,11 @@ Unit                Cells                    Slack, slow   Slack, fast
 ==================  =======================  ============  ============
 
 The rows of ``scd_axi_port`` and ``scd_train`` come from the current tree,
-where each run took about 4 minutes and at most 0.6 GB. The other rows come
-from the tree before the channel halt, which added logic to ``scd_sched``
-and ``scd_err``.
+where each run took about 4 minutes and at most 0.6 GB. The rows of
+``scd_bank``, ``scd_datapath`` and ``scd_sched`` also come from the current
+tree, where the runs took 6 min 29 s, 7 min 46 s and 18 min 12 s, with at
+most 1.0, 0.9 and 1.4 GB. The other rows come from the tree before the
+channel halt, which added logic to ``scd_sched`` and ``scd_err``.
 
 On the current tree ``scd_sched`` has 250,493 cells (237,664 on the tree
 before the channel halt) and misses the slow corner by 57.1 ps at 3
