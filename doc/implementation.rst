@@ -153,9 +153,9 @@ results.
 ==================  =======================  ============  ============
 Unit                Cells                    Slack, slow   Slack, fast
 ==================  =======================  ============  ============
-``scd_sched``       237,664                  +125 ps       +901 ps
-``scd_bank``        48,654                   +7 ps         +535 ps
-``scd_datapath``    108,314 and 10 macros    +416 ps       +844 ps
+``scd_sched``       250,493                  -57 ps        +891 ps
+``scd_bank``        51,075                   -44 ps        +509 ps
+``scd_datapath``    147,359 and 10 macros    -63 ps        +849 ps
 ``scd_axi_port``    62,315 and 8 macros      +190 ps       +1,023 ps
 ``scd_dfi``         23,480 and 15 macros     +901 ps       +1,346 ps
 ``scd_err``         41,192                   +551 ps       +787 ps
@@ -163,12 +163,24 @@ Unit                Cells                    Slack, slow   Slack, fast
 ==================  =======================  ============  ============
 
 The rows of ``scd_axi_port`` and ``scd_train`` come from the current tree,
-where each run took about 4 minutes and at most 0.6 GB. The other rows come
-from the tree before the channel halt, which added logic to ``scd_sched``
-and ``scd_err``.
+where each run took about 4 minutes and at most 0.6 GB. The rows of
+``scd_bank``, ``scd_datapath`` and ``scd_sched`` also come from the current
+tree, where the runs took 6 min 29 s, 7 min 46 s and 18 min 12 s, with at
+most 1.0, 0.9 and 1.4 GB. The other rows come from the tree before the
+channel halt, which added logic to ``scd_sched`` and ``scd_err``.
 
-The worst path of ``scd_sched`` runs from ``rank_hold`` through the column
-pick into ``m_cas_col`` (39 levels). With the bus direction logic of
+On the current tree ``scd_sched`` has 250,493 cells (237,664 on the tree
+before the channel halt) and misses the slow corner by 57.1 ps at 3
+endpoints (112.1 ps in all). The worst path (41 levels) starts at the row
+of the inserted request (``s_ins_row``), finds the youngest queued write to
+the same line (``u_queues.u_wrq.u_match_pick``) and ends at the free index
+register of the write queue summary (``u_queues.u_wrq.u_sum``). Every
+failing endpoint is reached from a port, and ``s_ins_row`` is driven by a
+register of ``scd_arb_map`` in the whole design.
+
+On the tree before the channel halt the worst path of ``scd_sched`` ran
+from ``rank_hold`` through the column pick into ``m_cas_col`` (39 levels)
+with +125 ps. With the bus direction logic of
 section 5 the scheduler first missed the slow corner by 14.4 ps, from
 ``rank_hold`` through the precharge pick and from ``bank_open`` through the
 auto-precharge choice into ``m_cas_ap``. Both paths are cut by a register:
@@ -176,21 +188,39 @@ the precharge pick reads the rank hold of the previous clock (section 1),
 and the auto-precharge flags of every bank are registered beside the column
 pick (``cas_ap_bank_reg``). The precharge pick path now has +219 ps.
 
-The worst path of ``scd_bank`` starts at a maintenance bank group input
-(``mnt_bg``) and passes the maintenance legality, the scheduler command
-placement and the activate load value before it reaches a bank timer.
-Neither ``scd_bank`` nor the whole design has been synthesized since the
-ready hints were formed from the next-clock masks (section 3).
+``scd_bank`` misses the slow corner on the tree before the next-clock ready
+hints (section 3) by 43.9 ps at 33 endpoints (1,435.5 ps in all). The worst
+path (27 levels) starts at a maintenance bank input (``mnt_ba[2]``, from
+``scd_init``), passes the command placement (``u_place``) and the activate
+load values of the timer lanes (``u_timing.u_lanes``) and ends at a timer
+register of bank 0. The other 31 failing registers are also bank timers,
+and the last endpoint is the ``act_accept`` output (-32.0 ps). With the
+next-clock ready hints the unit has 59,100 cells, and only two endpoints
+fail, by at most 101.5 ps: the feed-through from the maintenance bank
+group input (``mnt_bg[1]``) to the ``act_accept`` output (19 levels), which
+gets 40 % of the period between the two port delays. These paths start at
+a port with 30 % of the period as input delay. In the whole-design
+synthesis below, on the tree before the next-clock hints, every path from
+``scd_init`` into the bank unit has at least +416.4 ps and every path into
+the scheduler at least +355.6 ps. The whole design has not been
+synthesized with the next-clock hints, and the unit has not been
+synthesized with a smaller input budget.
 
-The worst path of ``scd_datapath`` runs from the head pointer of the read
-tag walk (``u_tag``) through ``word_busy`` and the forward handshake to
-``fwd_ready``. The worst path between registers runs from the same pointer
-through the walk into the merge push data of the ECC output register
-(+427 ps), and the worst path from the read word inputs ends at the kind
-field of the ECC output register (+605 ps). The worst path of
-``scd_axi_port`` runs from ``rret_slot`` through the bypass decision into
-``has_pred_reg``. The R outputs are driven by the R register and are not
-among the 1,000 worst endpoints.
+``scd_datapath`` has grown from 108,314 cells on the tree before the
+channel halt to 147,359 on the current tree. The line queue of the read tag
+tracking (``u_tag.u_line``) alone takes 55,885 cells and its tag
+information (``u_tag.u_info``) 27,675. The unit misses the slow corner by
+63.0 ps at 8 endpoints (252.6 ps in all), each reached from a port. The
+worst path (43 levels) starts at the discard time from the error unit
+(``rd_discard_since``), passes the tag walk (``u_tag.u_walk``) and ends at
+the kind field of the ECC output register (``u_rd.out_kind_reg``). No path
+that starts at a register fails. On the tree before the channel halt the
+worst path ended at ``fwd_ready`` with +416 ps, and the read word inputs
+reached the same kind field with +605 ps.
+
+The worst path of ``scd_axi_port`` runs from ``rret_slot`` through the
+bypass decision into ``has_pred_reg``. The R outputs are driven by the R
+register and are not among the 1,000 worst endpoints.
 
 The whole design was synthesized at full size (two ranks, 64 read and 48
 write entries) with ``make synth NUM_CORES=2`` and the same constraints, on
@@ -666,9 +696,12 @@ Netlist                  Outputs  Result  Payload outputs X while the valid is 0
 ``scd_top`` (section 4)  76       Pass    24 outputs, the R and B fields of the four ports
 =======================  =======  ======  ==========================================================
 
-The whole-design netlist is the one of section 4. Its check took 4 min
-21 s in Icarus; on the netlist of an earlier tree, with the same result, the
-peak was 8.5 GB.
+The rows of ``scd_bank``, ``scd_datapath`` and ``scd_sched`` were run
+again on the unit netlists of section 4 that section 8.5 puts on gates,
+with the same result. Their checks took 18 s, 33 s and 75 s, at 0.6, 1.5
+and 2.6 GB. The whole-design netlist is the one of section 4. Its check
+took 4 min 21 s in Icarus; on the netlist of an earlier tree, with the
+same result, the peak was 8.5 GB.
 
 With ``rst_n`` held high from the start instead, 296 output samples of
 ``scd_err`` stay unknown, among them ``m_mnt_valid``, so the check does see
@@ -879,14 +912,23 @@ Nine units (above)                ``random_mixed_2rank`` (12)   Pass, 1,874 line
 ``scd_axi_port`` (port 0)         ``ddr4_1600_interleave`` (1)  Pass, 2 lines checked      1.5 s
 ``scd_axi_port`` (port 0)         ``random_mixed_1rank`` (11)   Pass, 2,058 lines checked  15 s
 ``scd_axi_port`` (port 0)         ``random_mixed_2rank`` (12)   Pass, 1,945 lines checked  16 s
+``scd_bank``                      ``ddr4_1600_interleave`` (1)  Pass, 2 lines checked      1.6 s
+``scd_bank``                      ``random_mixed_1rank`` (11)   Pass, 2,034 lines checked  16 s
+``scd_bank``                      ``random_mixed_2rank`` (12)   Pass, 1,940 lines checked  17 s
+``scd_datapath``                  ``ddr4_1600_interleave`` (1)  Pass, 2 lines checked      2.1 s
+``scd_datapath``                  ``random_mixed_1rank`` (11)   Pass, 2,034 lines checked  25 s
+``scd_datapath``                  ``random_mixed_2rank`` (12)   Pass, 1,940 lines checked  23 s
+``scd_sched``                     ``ddr4_1600_interleave`` (1)  Pass, 2 lines checked      2.9 s
+``scd_sched``                     ``random_mixed_1rank`` (11)   Pass, 2,034 lines checked  35 s
+``scd_sched``                     ``random_mixed_2rank`` (12)   Pass, 1,940 lines checked  36 s
 ================================  ============================  =========================  =====
 
 The build of the nine units took 24 min on two cores (2,115 CPU-s), 12 min
 of it in Verilator at 2.5 GB. In the build of the 13 units Verilator held
 4.5 GB and was still elaborating after 34 CPU-min, when the run was
-stopped. ``scd_train`` and ``scd_axi_port`` were then built one at a time
-on the current tree, each with ``make netlist-test`` and the random tests
-run on its simulator. Run times are wall times on the shared machine at a
+stopped. ``scd_train``, ``scd_axi_port``, ``scd_bank``, ``scd_datapath``
+and ``scd_sched`` were then built one at a time on the current tree, each
+with ``make netlist-test`` and the random tests run on its simulator. Run times are wall times on the shared machine at a
 load of 11 to 17 (``random_mixed_1rank`` on the ``scd_train`` simulator
 used 15.6 CPU-s of its 155 s). The builds took the following.
 
@@ -895,6 +937,9 @@ Unit on gates     Wall         CPU      Verilator memory  Build at most
 ================  ===========  =======  ================  =============
 ``scd_train``     19 min 47 s  1,449 s  1.3 GB            3.8 GB
 ``scd_axi_port``  23 min 3 s   1,619 s  1.5 GB            4.1 GB
+``scd_bank``      25 min 19 s  1,907 s  1.5 GB            4.2 GB
+``scd_datapath``  44 min 51 s  2,993 s  2.9 GB            6.0 GB
+``scd_sched``     46 min 54 s  3,727 s  5.4 GB            5.5 GB
 ================  ===========  =======  ================  =============
 
 The last column is the resident memory of the whole build, sampled every
@@ -927,8 +972,22 @@ draws from ``$urandom`` in the same way. Neither this nor a use of the
 payload while its valid is low has been shown, because no input sequence
 was replayed into both builds.
 
-``scd_bank``, ``scd_datapath`` and ``scd_sched`` pass the reset check of
-section 8.2 but have not run a top-level test on gates.
+Verilator elaborated the ``scd_bank`` build in 8 min and the
+``scd_datapath`` build in 23 min, and the C++ compile then took 17 and
+20 min. Verilator stays resident at its peak while the compile runs, so
+the ``scd_datapath`` build reached 6.0 GB with two compile jobs of 1.5 GB
+each. The ``scd_sched`` build was therefore split. ``make netlist-test``
+ran Verilator, which elaborated for 27 min 58 s (1,603 CPU-s) and reached
+5.4 GB. Verilator and its make were stopped as the make started, and the
+same make (``make -C build/netlist/obj -f Vscd_tb.mk -j 2``, with the
+optimization flags of the top level) was run alone on the generated C++.
+It took 18 min 56 s (2,124 CPU-s) and at most 3.6 GB. The three tests
+then ran on ``build/netlist/obj/sim`` with the run flags of the top-level
+tests. The wall and CPU figures of the table are the sums of the two
+steps.
+
+The ``scd_bank``, ``scd_datapath`` and ``scd_sched`` builds give the same
+request, line and command counts for each seed.
 
 Verilator time grows faster than the cell count on these netlists. A
 lint-only run took 50 s on the ``scd_err`` netlist and 334 s on the
