@@ -835,7 +835,8 @@ corner is timed from the FF libraries throughout.
 The other units have more than 40,000 cells at full size and would be
 placed and routed at a reduced size with ``PNR_PARAMS``. The table below
 gives the parameters of the reduced runs and the cell counts that
-synthesis gave for them on an earlier tree. None of them was placed.
+synthesis gave for them on an earlier tree. Only ``scd_train`` was
+placed.
 
 ================  =====================================  =============
 Unit              ``PNR_PARAMS``                         Cells
@@ -857,6 +858,18 @@ the constraints. ``scd_datapath`` stays above 40,000 cells with 16 read and
 queue, 38,660 cells) and the read-modify-write line queue (20,063 cells)
 remain large, and it would also be run unit by unit. The reduced synthesis
 of ``scd_sched`` has not been run.
+
+``scd_train`` was run whole at ``RANKS 1`` (43,310 instances, 5,474 um2),
+with its core at 30 % utilization and a placement density of 0.50 in
+``config.mk`` to give the detailed router room. Clock tree synthesis
+inserted 1,657 hold buffers, and global routing finished with no overflow
+and +3.9 ps of setup slack on estimated wires. The first detailed route,
+on four threads, was stopped by the out-of-memory killer at 20 % of its
+first iteration with no violation and 9.9 GB. The second, resumed from
+the global route on two threads, was stopped at 50 % of its first
+iteration with 2,166 violations and 11.0 GB, to free memory for other
+runs of the shared machine. The unit is a layout miss after these two
+runs.
 
 8.5 Netlist Simulation
 ----------------------

@@ -57,6 +57,14 @@ ifeq ($(SYNTH_TOP),scd_arb_map)
 export CORE_UTILIZATION     = 20
 endif
 
+# The training unit is laid out at one rank, which still holds 43,000
+# cells, most of them tap registers and sweep compares. Its detailed route
+# is given more room than the default.
+ifeq ($(SYNTH_TOP),scd_train)
+export CORE_UTILIZATION     = 30
+export PLACE_DENSITY        = 0.50
+endif
+
 # Placement, clock tree and routing
 # Hold is repaired 20 ps past zero because the repair sees global route
 # estimates and sign-off uses extracted parasitics.
