@@ -663,7 +663,11 @@ change. On the tree with the change, ``drift_settle_long`` passes, with
 the closest MPR exit 64 clocks after a PROBE handshake. ``dev_halt_drift``
 passed its first round there (DESKEW retrained after the restart) and then
 stopped on a fault of the test, which has been fixed, and the fixed version
-has not yet been run on that tree. ``dev_halt_train`` fails there, as
+passes on the final tree in the default build. ``dev_halt_train`` found
+two faults there: the reads taken after the TRAIN_START write stayed open
+in the halt, and a refresh request left waiting by the halt placed a PREA
+during the re-initialization. Both are fixed in ``scd_top``, and the test
+then passes its GATE case and fails its VREF case, as
 ``dv/known_issues.txt`` records.
 
 4 Targets

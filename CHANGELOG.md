@@ -44,6 +44,9 @@ First release of Scolecite-DMC, a DDR4-3200 memory controller for one
 - Weighted shares of the arbiter hold for saturating bursts
   (`qos_weights_burst`) but not for single-line reads that do not keep the
   ports waiting (`qos_weights`).
+- `dev_halt_train` fails its case of CTRL.INIT_START in the VREF step of
+  training, where STATUS.TRAIN_BUSY or TRAIN_DONE is not clear as the
+  restart initializes; the cause is not yet found.
 - The software recovery halts and re-initializes the whole channel, so
   memory content of both ranks is lost.
 - The whole design is synthesized but not laid out; units are laid out one

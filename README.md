@@ -65,97 +65,87 @@ reads each build into Yosys and fails on a latch, combinational loop,
 undriven or multiply driven net. `make test` runs every unit test and every
 top-level test of both builds with assertions on and prints `N passed, N
 failed`; every simulator is built with line, branch and cover point
-coverage. `make coverage` merges the data of that run, prints the RTL's
-line and branch coverage per file and every cover point of the test plan,
-and fails below 90 % of lines or branches or on a cover point that no test
-hits and the known issues do not list. `make mutants` applies each
-deliberate one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL
-and runs its unit test. `make formal` runs the SymbiYosys proofs of
-`dv/formal`.
+coverage. `make coverage` merges the data of that run and fails below 90 %
+of lines or branches or on a cover point that no test hits and the known
+issues do not list. `make mutants` applies each deliberate one-line fault
+of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its unit test.
+`make formal` runs the SymbiYosys proofs of `dv/formal`.
 
-`make sweep` runs the random-traffic firmware sweep (`target_random_sweep`)
-and `make soak` the mixed-fault soak (`soak_long` at each seed of
-`dv/tests/cases/long_tests.txt`), both outside CI. Its last run, seeds 1 to
-8 at 3,000 requests a port on a default build without coverage, passed at
-every seed (133,500 to 150,700 clocks, 13,024 requests and 17,030 to
-17,350 lines checked each, with no data mismatch). It was run on the tree
-with the read run limit, the run hold of the read tag walk and the wake
-order of the alert recovery, before the PROBE clear of a training stop.
+Outside CI, `make formal-full` runs the long proof tasks, `make
+formal-bugs` the deliberate test bugs of the proofs, `make sweep` the
+random-traffic firmware sweep, `make soak` the mixed-fault soak at every
+seed of `dv/tests/cases/long_tests.txt`, `make synth` the ASAP7 synthesis
+(`SYNTH_TOP=<unit>` for one unit), `make pnr PNR_TOP=<unit>` the layout of
+a unit with its checks (`PNR_PARAMS` for a reduced size), `make
+netlist-test NETLIST_UNIT=<unit>` a top-level test with a unit netlist in
+place of its RTL, and `make model` the protocol models.
 
-`make synth` runs the OpenROAD flow's synthesis on ASAP7 with the RAM
-wrappers mapped to the PDK's register file macros and times the netlist at
-both corners; `SYNTH_TOP=<unit>` synthesizes one unit. `make pnr` places
-and routes units one by one (`PNR_TOP`, by default `scd_err` and
-`scd_dfi`, the units under 40,000 cells) and checks routing, DRC, setup
-and hold at both corners and a reset of the routed netlist from X in
-Icarus. `make netlist-test NETLIST_UNIT="<unit> ..."` builds the top-level
-testbench with the `make synth` netlists of those units in place of their
-RTL and runs one top-level test (`NETLIST_TEST`, by default
-`ddr4_1600_interleave`). `make model` runs the protocol models. These four
-are not part of CI.
+## Release 1.0
 
-## Measured Results
+Release 1.0 holds every feature of the table above. `CHANGELOG.md` lists
+them, and `dv/known_issues.txt` gives every miss, weakness and open check
+with its reason. The figures below name the make target that measured
+them.
 
-The targets below were measured by `make test` in the default build with
-8 Gb x8 DDR4-3200 timings on one rank and the scheduler's reset settings,
+### Targets
+
+The targets were measured by `make test` in the default build with 8 Gb
+x8 DDR4-3200 timings on one rank and the scheduler's reset settings,
 unless the row says otherwise.
 
 | Target | Required | Measured | Test |
 |---|---|---|---|
-| Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 92.1 % over a 20,000-clock window in steady state, in which 7 REF were issued and 6 fell due; the same in the minimal build (93.9 % in both before the read run limit) | `target_stream` |
-| Random lines, 2:1 read to write, data bus use | at least 55 % | 42.9 % (minimal build 43.6 %), a miss; 45.6 % (minimal build 45.7 %) with the best firmware settings of the sweep, last run on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
+| Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 92.7 % in a steady-state window with 7 REF issued and 6 due, in both builds | `target_stream` |
+| Random lines, 2:1 read to write, data bus use | at least 55 % | 43.1 % in both builds, a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
 | Idle page-hit read, first R beat beyond CL | at most 12 clocks | 11.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
-| Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 100 % of 594 delays within 2 taps and 54 of 54 devices within one VREFDQ step, in both builds | `train_accuracy` |
-| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 7.0 % (46.8 % clean, 43.5 % with 9 faults); two ranks: 6.5 % (47.4 % clean, 44.3 % with 9 faults); zero mismatches in both | `alert_accept_1rank`, `alert_accept_2rank` |
-
-On the tree with the next-clock ready hints of the bank unit, runs of the
-target tests alone in the default build gave 92.7 % for `target_stream`,
-43.1 % for `target_random` and 11.5 clocks for `target_latency`, against
-92.1 %, 42.9 % and 11.5 clocks from the same runs on the tree before. In
-the minimal build they gave 92.7 % and 43.1 %, against 92.1 % and 43.6 %.
+| Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 594 of 594 delays within 2 taps and 54 of 54 devices within one step, in both builds | `train_accuracy` |
+| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 1.1 % (45.3 % clean, 44.8 % with 9 faults); two ranks: 6.7 % (60.3 % clean, 56.3 % with 12 faults); no mismatch | `alert_accept_1rank`, `alert_accept_2rank` |
 
 The random-traffic figure is bounded by tFAW: every random line needs its
 own activate, and four activates per tFAW allow at most 16/34 = 47.1 % of
 the bus on one rank. `doc/performance.rst` breaks the idle bus time down by
-cause and lists what the design would have to change.
+cause.
 
-`make test` builds 15 unit testbenches and makes 140 runs of 92 top-level
-tests over both builds. Its last full run (bash .ci/run, CI=true, on the
-tree with the read run limit, the run hold, the wake order and the PROBE
-clear, before the rows M89 to M102 and the saturation check of `qos_urgent`
-below) passed every unit test and 135 top-level runs. Four failing runs are
-listed in the known issues: `rd_shift_chain_window` (the bank unit placed a
-lone read due 8 to 11 CK after the previous one 12 CK after it, so the test
-could not place its pairs for positions 4 to 7; it passes in both builds
-since the next-clock ready hints) and `qos_weights` (32
-single-line reads per port cannot keep the ports waiting at the arbiter, so
-the shares follow read queue occupancy; `qos_weights_burst` keeps them
-waiting and gets 6.7, 13.3, 26.6 and 53.3 % for weights 1, 2, 4 and 8),
-each in both builds. `qos_urgent` failed in the default build on its check
-that the other ports return reads while each urgent read waits: an urgent
-read can turn the bus inside a write run and return before any other read,
-so the test now judges saturation over all 150 samples. With that check
-the urgent port waits at most 399 clocks for a read (352 in the minimal
-build) while three ports saturate, within the 766 (754) clocks that the
-test derives from the specification, and 1 (0) of its 150 reads saw no
-other read return. `soak_short` runs
-two ranks with every feature on through 52 injected faults of nine kinds
-with no mismatch. `make coverage` last
-reported 94.3 % of the RTL's line points and 98.0 % of its branch points,
-and all 69 cover points of the test plan hit, on the tree before the read
-run limit. After the run above it reported no figure, because the failing
-`qos_urgent` run left no coverage data. Of the 100 deliberate test bugs
-of the mutant table, 90 are killed by their unit tests and the Yosys
-equivalence passes prove the other 10 equivalent; none is waived. The
-figures of `make mutants` (JOBS=4, 21 min 21 s wall and 80 CPU-minutes)
-are from the tree before the training and drift halt and the next-clock
-ready hints, whose rows M103 to M105 were run alone with `run.sh`.
+### Tests and Coverage
 
-`make formal` runs six SymbiYosys proof tasks at two banks per group and
-four read and four write entries. Every task is bounded at the depth given.
-None closed by induction (`abc pdr` on every task, k-induction on the late
-task), and `doc/verification.rst`, section 6.5, gives for each depth the
-longest timing or age bound it covers:
+`make test` builds 15 unit testbenches and makes 144 runs of 95 top-level
+tests over both builds. Its run in `bash .ci/run` (CI=true, empty HOME,
+clean clone, eight shared cores beside other builds) passed every unit
+test and 140 top-level runs in 41 min wall and 192 CPU-minutes. The four
+failing runs are listed in the known issues: `qos_weights` (32
+single-line reads per port do not keep the ports waiting at the arbiter,
+so the shares follow read queue occupancy; `qos_weights_burst` keeps them
+waiting and passes) and `dev_halt_train` (below), each in both builds.
+`soak_short` runs two ranks with every feature on through 56 injected
+faults of nine kinds with no mismatch. `make coverage` after that run
+measured 94.4 % of the RTL's line points (4,886 of 5,174) and 98.2 % of
+its branch points (1,630 of 1,660), and all 69 cover points of the test
+plan hit.
+
+`make soak` runs `soak_long` at seeds 1 to 8 (3,000 requests a port, two
+ranks, every fault kind). Its last run passed every seed (133,500 to
+150,700 clocks, 13,024 requests and 17,030 to 17,350 lines checked each,
+no data mismatch), on the tree before the PROBE clear of a training stop
+and the changes that followed it.
+
+After that run, a refresh request left waiting by a halt was kept out of
+the re-initialization (`scd_top`). On that tree `dev_halt_drift`,
+`dev_replay_limit`, `dev_alert_stuck`, `dev_rd_fatal` and `soak_short`
+pass in the default build, and `dev_halt_train` passes its GATE case and
+fails its VREF case. The minimal build was not run on it.
+
+`bash .ci/run` on the tree before that change (CI=true, empty HOME, clean
+clone) passed in 69 min 41 s wall on the shared machine: `make test` 41
+min, `make coverage` 5 s, `make mutants` 19 min 24 s and `make formal` 6
+min 27 s.
+
+### Proofs
+
+`make formal` runs six SymbiYosys tasks at two banks per group and four
+read and four write entries. Every task is bounded at the depth given, and
+none closed by induction (`abc pdr` on every task, k-induction on the
+late task). `doc/verification.rst`, section 6.5, gives for each depth the
+longest timing or age bound it covers.
 
 | Property | Design | Depth | Task |
 |---|---|---|---|
@@ -166,90 +156,83 @@ longest timing or age bound it covers:
 | R and B in request order per ID, with reads and writes of one ID in flight together | `scd_axi_port` | 8 clocks | `axi_order` port |
 | After an alert, every write of the window lands once and in order and no stale read is delivered, against an abstract device with one tracked line | `scd_sched` with `scd_err_alert`, `scd_err_hist`, `scd_err_seq` | 22 clocks, up to three requests | `alert_replay` replay |
 
-`taskset -c 0,1 make formal JOBS=2` took 13 min 1 s on the shared 8-core
-machine (load about 15, the two cores not reserved), within the 15 minutes
-aimed at, on the tree before the channel halt and the activate hold of the
-bank unit. On this tree it took 3 min 53 s wall and 14 CPU-minutes in the
-CI run on eight shared cores; it has not been timed on two cores since.
-The replay task was raised from 21 to 22 clocks, because the replay cover
-of this tree first reaches the rewrite of the tracked write after a parity
-replay in clock 21; at 22 clocks it passes in 4 min 35 s (sby alone).
+`make formal` passed all six tasks in the CI run (6 min 27 s wall, 23
+CPU-minutes), with the replay task at 22 clocks. On two cores (`taskset -c 0,1 make formal
+JOBS=2`) it last took 13 min 1 s, on an earlier tree with the replay task
+at 21 clocks.
 
-`make formal-full` runs the tasks named `full_`: the covers, the fixed
-timing profiles, the age bound of 34 clocks, the order rules with ECC off
-and on, the AXI port at 10 clocks and the replay with four requests on all
-eight lines. Its last run (JOBS=2, this tree, the shared machine at a load
-of 11 to 17) passed every task in 30 min 59 s. Times are wall clock from
-SymbiYosys, with CPU time in brackets:
+`make formal-full` passed all ten long tasks in 62 min 25 s (JOBS=2, on
+the shared machine beside a synthesis and simulations), on the tree with
+the training and drift halt not yet merged and before the next-clock ready
+hints of the bank unit. Times are SymbiYosys wall clock.
 
 | Task | Design | Depth | Result | Time |
 |---|---|---|---|---|
-| `dfi_timing` full_profile0 | `scd_bank` with `scd_dfi`, profile0 | 10 clocks | Pass | 799 s (556 s) |
-| `dfi_timing` full_profile1 | `scd_bank` with `scd_dfi`, profile1 | 9 clocks | Pass | 213 s (166 s) |
-| `sched_order` full_age | `scd_sched`, AGE_CAP 2 | 38 clocks | Pass | 410 s (275 s) |
-| `sched_order` full_order | `scd_sched`, ECC off | 15 clocks | Pass | 553 s (409 s) |
-| `sched_order` full_order_ecc | `scd_sched`, ECC on | 15 clocks | Pass | 699 s (557 s) |
-| `sched_order` full_cover | `scd_sched`, ECC on | 14 clocks | Pass, every cover reached | 56 s (46 s) |
-| `axi_order` full_port | `scd_axi_port` | 10 clocks | Pass | 309 s (210 s) |
-| `axi_order` full_port_cover | `scd_axi_port` | 8 clocks | Pass, every cover reached | 88 s (84 s) |
-| `alert_replay` full_replay | `scd_sched` with parts of `scd_err`, four requests on all eight lines | 17 clocks | Pass | 329 s (247 s) |
-| `alert_replay` full_cover | the same, three requests | 26 clocks | Pass, every cover reached | 77 s (70 s) |
+| `dfi_timing` full_profile0 | `scd_bank` with `scd_dfi`, profile0 | 10 clocks | Pass | 1,392 s |
+| `dfi_timing` full_profile1 | `scd_bank` with `scd_dfi`, profile1 | 9 clocks | Pass | 304 s |
+| `sched_order` full_age | `scd_sched`, AGE_CAP 2 | 38 clocks | Pass | 756 s |
+| `sched_order` full_order | `scd_sched`, ECC off | 15 clocks | Pass | 1,040 s |
+| `sched_order` full_order_ecc | `scd_sched`, ECC on | 15 clocks | Pass | 1,384 s |
+| `sched_order` full_cover | `scd_sched`, ECC on | 14 clocks | Pass, every cover reached | 124 s |
+| `axi_order` full_port | `scd_axi_port` | 10 clocks | Pass | 603 s |
+| `axi_order` full_port_cover | `scd_axi_port` | 8 clocks | Pass, every cover reached | 141 s |
+| `alert_replay` full_replay | `scd_sched` with parts of `scd_err`, four requests on all eight lines | 17 clocks | Pass | 944 s |
+| `alert_replay` full_cover | the same, three requests | 26 clocks | Pass, every cover reached | 425 s |
 
-`full_order` and `full_order_ecc` are bounded at 15 clocks, the depth that
-judges their first retirement with a CRC window of 2 and RETAIN 3. In the
-run before (63 min 16 s, JOBS=2) they were bounded at 16. Both passed steps
-0 to 14 and were stopped after 40 minutes on step 15 with no result, so
-that run failed them.
-
-`make formal-bugs` applies each deliberate test bug of
-`dv/formal/bugs.tsv` to a copy of the RTL and expects its task to fail.
-Its last run (JOBS=4, on this tree, shared machine) took 7 min 20 s, and
-every one of its 22 rows fails its task, F07 (tXP one CK short) at step 8
-of the free timing task; `doc/verification.rst`, section 6.4, gives the
-step of each.
-The rules of every proof are also bound as concurrent SVA in the unit and
+With the next-clock ready hints, `dfi_timing` free and faw pass (305 s and
+308 s, sby alone); the scheduler tasks tie the new refusal input low and
+were not run again. `make formal-bugs` applies each deliberate test bug of
+`dv/formal/bugs.tsv` and expects its task to fail; at its last run every
+one of its rows failed its task (`doc/verification.rst`, section 6.4). The
+rules of every proof are also bound as concurrent SVA in the unit and
 top-level simulations.
 
-`make synth` at full size (two ranks, 64 read and 48 write entries) on
-ASAP7 at 2,500 ps, before placement, gives 865,760 standard cells and 57
-RAM macros with +6.7 ps of setup slack at the slow corner and +964.3 ps
-at the fast corner. It was run on the tree with the exact age count, the
-channel halt and the activate hold of the bank unit, before the read run
-limit, the run hold of the read tag walk, the wake order of the alert
-recovery and the PROBE clear of a training stop. The worst path runs from
-the software MRS redo queue of `scd_init` through the bank unit's
-placement and the scheduler's issue into the pending count of the write
-queue (53 levels). Flat mapping of the whole design did
-not finish ABC in 50 minutes, so the configuration maps each module above
-2,000 gate equivalents on its own (SYNTH_HIERARCHICAL with
-SYNTH_MINIMUM_KEEP_SIZE). High-fanout nets are buffered before timing, as
-the flow does after placement. Every port has 30 % of the period as input
-and output delay.
+### Mutants
+
+`dv/mutants/mutants.tsv` holds 100 deliberate test bugs, one line each,
+spread over every unit. `make mutants` applies each to a copy of the RTL
+and runs its unit test; in the CI run 90 were killed and the Yosys
+equivalence passes of `dv/mutants/equiv.sh` proved the other 10
+equivalent, none waived
+(`doc/verification.rst`, section 7, gives each row's result).
+
+### Synthesis
+
+`make synth` of the whole design at full size (two ranks, 64 read and 48
+write entries) on ASAP7 at 2,500 ps, before placement, gives 860,002
+standard cells and 57 RAM macros (122,870.8 um2) with +88.6 ps of setup
+slack at the slow corner and +964.3 ps at the fast corner, and +35.9 ps
+and +14.9 ps of hold. It was run on the tree with the read run limit,
+before the release queue of the read tag walk became an `scd_fifo`, the
+training and drift halt and the next-clock ready hints (114 min, NUM_CORES=2,
+shared machine). The worst path runs from the walk pointer of the read tag
+records into the count of the read release queue (50 levels). Each module
+above 2,000 gate equivalents is mapped on its own, and every port has 30 %
+of the period as input and output delay.
 
 `make synth SYNTH_TOP=<unit>` gives the following for each unit alone,
-with the same constraints.
+with the same constraints. The three negative figures are paths from an
+input port, which close in the whole design (`target:unit_synth_slack` in
+the known issues).
 
-| Unit | Cells | Worst setup slack, slow corner | Worst setup slack, fast corner |
-|---|---|---|---|
-| scd_sched | 237,664 | +125 ps | +901 ps |
-| scd_bank | 48,654 | +7 ps | +535 ps |
-| scd_datapath | 108,314 and 10 register file macros | +416 ps | +844 ps |
-| scd_axi_port | 62,315 and 8 register file macros | +190 ps | +1,023 ps |
-| scd_err | 41,192 | +551 ps | +787 ps |
-| scd_train | 45,767 | +513 ps | +771 ps |
-| scd_dfi | 23,480 and 15 register file macros | +901 ps | +1,346 ps |
+| Unit | Cells | Setup slack, slow corner | Setup slack, fast corner | Tree |
+|---|---|---|---|---|
+| scd_sched | 250,493 | -57 ps | +891 ps | as the whole design |
+| scd_bank | 51,075 | -44 ps | +509 ps | as the whole design |
+| scd_bank | 59,100 | -101.5 ps | +475.6 ps | with the next-clock ready hints |
+| scd_datapath | 147,359 and 10 register file macros | -63 ps | +849 ps | as the whole design |
+| scd_axi_port | 62,315 and 8 register file macros | +190 ps | +1,023 ps | before the read run limit |
+| scd_err | 41,192 | +551 ps | +787 ps | before the channel halt |
+| scd_train | 45,767 | +513 ps | +771 ps | before the read run limit |
+| scd_dfi | 23,480 and 15 register file macros | +901 ps | +1,346 ps | before the channel halt |
 
-The rows of `scd_axi_port` and `scd_train` come from this tree (about 4
-minutes and at most 0.6 GB each). The other rows are from the tree before
-the channel halt, which adds logic to `scd_sched`, `scd_err`, `scd_init`
-and `scd_regs`, and those units have not been synthesized alone since.
+### Layout
 
 `make pnr PNR_TOP=<unit>` has taken six units to a routed layout that
-passes every check (every net routed, no router DRC violation, setup and
-hold met at both corners with extracted parasitics, every output known
-after a reset from X of the routed netlist), each at full size. `scd_init`
-and `scd_regs` were laid out from the tree before the channel halt and the
-PDA wait, which have since added 39 and 14 lines to them:
+passes every check (every net routed, no DRC violation, setup and hold met
+at both corners with extracted parasitics, every output known after a
+reset from X of the routed netlist), each at full size. `scd_init` and
+`scd_regs` were laid out before the channel halt and the PDA wait.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Target |
 |---|---|---|---|---|---|---|---|---|
@@ -260,81 +243,62 @@ PDA wait, which have since added 39 and 14 lines to them:
 | scd_regs | 19,131 | 0 | 2,427.9 | 43.4 % | +486.4 / +832.4 | +79.0 / +45.8 | 0 | `make pnr PNR_TOP=scd_regs` |
 | scd_drift | 11,607 | 0 | 1,513.8 | 41.3 % | +266.3 / +652.2 | +74.9 / +37.8 | 0 | `make pnr PNR_TOP=scd_drift` |
 
-The port delays of `scd_dfi`, `scd_drift` and `scd_arb_map` are taken
-against a reference flop of the unit's own clock tree, so that after clock
-tree synthesis a port sees the insertion delay that a register of the
-neighbouring block on the same balanced tree would see. The other units
-keep every port delay at the clock port, as the five units above were laid
-out. With the clock port as reference the first run of `scd_dfi` and the
-second of `scd_arb_map` had stopped in clock tree synthesis, where hold
-repair reached its buffer limit (5,548 and 3,438 buffers) on input paths
-(246.6 ps and 99.4 ps short of hold).
+The other units are layout misses, listed with their best figures in the
+following table. The whole design is not laid out.
 
-With the reference flop, `scd_drift` passed every check. The second run of
-`scd_dfi` needed 45 hold buffers after clock tree synthesis (38 endpoints
-inside the 20 ps margin) and had +438.3 ps setup and +29.2 ps hold after
-global routing (estimated wires, worst of both corners, 27,766 instances
-with the 15 macros at 43.0 % utilization). Its detailed router ended
-without a result in its second iteration (9,566 violations after the
-first), most likely stopped for memory on the shared machine, so `scd_dfi`
-is a layout miss after two runs. The third run of
-`scd_arb_map` needed no hold buffer and had +211.6 ps setup and +53.9 ps
-hold after global routing, and was stopped in the first iteration of
-detailed routing (2,645 violations at 60 %) to free memory for the other
-two layouts, so `scd_arb_map` has no routed layout. The first run of
-`scd_arb_map` had stopped in pin placement, because its 3,619 pins need a
-die edge of 347 um and the core at 40 % utilization gave 255 um, so its
-core is sized at 20 % utilization. `scd_err` is a layout miss after two
-runs whose detailed routing did not finish (9,050 violations after the
-first iteration; +93.2 ps setup and +49.8 ps hold after global routing).
-The units above 40,000 cells (`scd_sched`, `scd_datapath`,
-`scd_axi_port`, `scd_bank`, `scd_train`) have not been placed at a reduced
-size, and the whole design is not laid out.
-`doc/implementation.rst`, section 8, gives the details.
+| Unit | Size | Best result | Runs |
+|---|---|---|---|
+| scd_dfi | full | +438.3 ps setup and +29.2 ps hold after global routing; the detailed router ended without a result in its second iteration (9,566 violations after the first) | 2 |
+| scd_err | full | +93.2 ps setup and +49.8 ps hold after global routing; detailed routing stopped with 9,050 violations after its first iteration | 2 |
+| scd_arb_map | full, 20 % utilization for its 3,619 pins | +211.6 ps setup and +53.9 ps hold after global routing; detailed routing stopped at 60 % of its first iteration (2,645 violations) | 3 |
+| scd_train | reduced, `PNR_PARAMS="RANKS 1"`, 43,310 instances at 30 % utilization | 1,657 hold buffers after clock tree synthesis, +3.9 ps setup after global routing with no overflow; the first detailed route was stopped by the out-of-memory killer at 20 % of its first iteration (0 violations, 9.9 GB), the second stopped at 50 % of it (2,166 violations, 11.0 GB) to free memory | 2 |
+| scd_sched, scd_datapath, scd_axi_port, scd_bank | not placed | | 0 |
 
-The reset check from X (`syn/pnr_xreset.sh`) requires every control output
-to be known after reset and lists a payload output that is unknown while
-its valid is low. It passes on the synthesized netlist of every unit and on
-the synthesized whole-design netlist of section 4 of
-`doc/implementation.rst` (the `make synth` run above). On the whole
-design the R and B payload outputs of the four ports (`rid`, `rdata`,
-`rresp`, `rlast`, `bid`, `bresp`, 24 outputs) stay unknown while RVALID and
-BVALID are low.
+`doc/implementation.rst`, section 8, gives the details. The reset check
+from X (`syn/pnr_xreset.sh`) passes on the synthesized netlist of every
+unit and of the whole design, where the R and B payload outputs of the
+four ports stay unknown while RVALID and BVALID are low.
+
+### Netlist Tests
 
 The whole netlist cannot be simulated under the top-level testbench on
 this machine (Verilator ran out of memory at 6.3 GB reading it, and Icarus
-does not compile the testbench), so unit netlists replace their RTL in
-`make netlist-test`. The table below gives the runs on the default build.
+does not compile the testbench), so `make netlist-test` puts unit netlists
+in place of their RTL, on the default build with the bound checkers left
+out. Every unit has passed these three tests on gates.
 
-| Units on gates | Test (seed) | Result | Target |
+| Units on gates | ddr4_1600_interleave (1) | random_mixed_1rank (11) | random_mixed_2rank (12) |
 |---|---|---|---|
-| scd_err, scd_dfi, scd_refresh_pm, scd_ecc_log, scd_scrub, scd_init, scd_regs, scd_arb_map, scd_drift | ddr4_1600_interleave (1) | Pass, 2 lines checked | `make netlist-test NETLIST_UNIT="scd_err scd_dfi scd_refresh_pm scd_ecc_log scd_scrub scd_init scd_regs scd_arb_map scd_drift"` |
-| The same nine | random_mixed_1rank (11) | Pass, 1,440 requests, 2,040 lines checked | `build/netlist/obj/sim` of that build |
-| The same nine | random_mixed_2rank (12) | Pass, 1,440 requests, 1,874 lines checked | `build/netlist/obj/sim` of that build |
-| The nine and scd_bank, scd_train, scd_axi_port, scd_datapath | ddr4_1600_interleave (1) | Not built (Verilator stopped after 34 CPU-min of elaboration at 4.5 GB) | The same with the four units added |
-| scd_train | ddr4_1600_interleave (1) | Pass, 2 lines checked | `make netlist-test NETLIST_UNIT=scd_train NETLIST_TEST=ddr4_1600_interleave NETLIST_SEED=1` |
-| scd_train | random_mixed_1rank (11) | Pass, 1,440 requests, 2,046 lines checked | `netlist/obj/sim` of that build |
-| scd_train | random_mixed_2rank (12) | Pass, 1,440 requests, 1,977 lines checked | `netlist/obj/sim` of that build |
-| scd_axi_port (port 0) | ddr4_1600_interleave (1) | Pass, 2 lines checked | `make netlist-test NETLIST_UNIT=scd_axi_port NETLIST_TEST=ddr4_1600_interleave NETLIST_SEED=1` |
-| scd_axi_port (port 0) | random_mixed_1rank (11) | Pass, 1,440 requests, 2,058 lines checked | `netlist/obj/sim` of that build |
-| scd_axi_port (port 0) | random_mixed_2rank (12) | Pass, 1,440 requests, 1,945 lines checked | `netlist/obj/sim` of that build |
+| scd_err, scd_dfi, scd_refresh_pm, scd_ecc_log, scd_scrub, scd_init, scd_regs, scd_arb_map, scd_drift together | Pass, 2 lines | Pass, 2,040 lines | Pass, 1,874 lines |
+| scd_train | Pass, 2 lines | Pass, 2,046 lines | Pass, 1,977 lines |
+| scd_axi_port (port 0) | Pass, 2 lines | Pass, 2,058 lines | Pass, 1,945 lines |
+| scd_bank | Pass, 2 lines | Pass, 2,034 lines | Pass, 1,940 lines |
+| scd_datapath | Pass, 2 lines | Pass, 2,034 lines | Pass, 1,940 lines |
+| scd_sched | Pass, 2 lines | Pass, 2,034 lines | Pass, 1,940 lines |
 
-The build of `scd_train` took 19 min 47 s (1,449 CPU-s) on the shared
-machine, with Verilator at 1.3 GB and the whole build, its two C++ compile
-jobs included, at 3.8 GB at most. The `scd_axi_port` build took 16 min
-13 s (1,532 CPU-s). An earlier version of `syn/netlist_test.sh` gave the
-RTL instances of ports 1 to 3 no parameters, so they ran with `PORT_ID` 0
-and both random tests failed on reads of port 1 that returned zeros. The
-wrapper now passes the unit's parameters to its RTL, and the RTL is
-unchanged. The traffic of a seed still differs from an all-RTL build,
-probably because the testbench draws its random choices in an order that
-depends on the build (Implementation Notes, section 8.5). `scd_bank`,
-`scd_datapath` and `scd_sched` have not run a top-level test on gates. When `scd_axi_port` is named, only port 0
-runs on gates, because its netlist holds `PORT_ID` 0. The checkers bound
-into the RTL are left out of these runs.
+Each random run makes 1,440 requests. The first three rows were run on
+earlier trees (Implementation Notes, section 8.5), and the last three on
+the tree of the whole-design synthesis. The builds of the last three took
+25, 45 and 47 minutes, and the C++ of the `scd_sched` build was compiled
+apart from Verilator to keep the peak at 5.5 GB (Implementation Notes,
+section 8.5). When `scd_axi_port` is named, only port 0 runs on gates,
+because its netlist holds `PORT_ID` 0.
 
-## Known Issues
+### Known Issues
 
-`dv/known_issues.txt` lists every feature not yet built, every failing
-test, every missed target and every check not yet in place, one line each
-with its reason.
+`dv/known_issues.txt` lists every open item with its reason. The misses
+and weaknesses of this release are:
+
+| Item | Kind | State |
+|---|---|---|
+| Random 2:1 traffic at 55 % of the data bus (`target_random`) | target miss | 43 %, bounded by tFAW at 47.1 % |
+| Weighted shares with single-line reads (`qos_weights`) | failing test | shares follow read queue occupancy, two arbiter changes tried; `qos_weights_burst` passes |
+| STATUS at the restart after INIT_START in the VREF step (`dev_halt_train`) | failing test | TRAIN_BUSY or TRAIN_DONE not clear as the restart initializes, cause not found |
+| Unit synthesis with 30 % port budgets (`scd_sched`, `scd_bank`, `scd_datapath`) | target miss | paths from input ports miss by 44 to 102 ps alone and close in the whole design |
+| Layout of `scd_dfi`, `scd_err`, `scd_arb_map`, `scd_train` and the units not placed | layout miss | see Layout |
+| CI on two cores within 60 minutes | miss | about 240 CPU-minutes |
+| SCH0.AGE_CAP 64 | weakness | 34.9 % of the bus on random traffic |
+| Halt of the whole channel for one failing rank | weakness | the memory content of both ranks is lost |
+
+Every proof is bounded, and the other lines of the list record checks that
+are partial or were run on an earlier tree.
