@@ -132,7 +132,8 @@ After that run, a refresh request left waiting by a halt was kept out of
 the re-initialization (`scd_top`). On that tree `dev_halt_drift`,
 `dev_replay_limit`, `dev_alert_stuck`, `dev_rd_fatal` and `soak_short`
 pass in the default build, and `dev_halt_train` passes its GATE case and
-fails its VREF case. The minimal build was not run on it.
+fails its VREF case; in the minimal build `dev_alert_stuck`, `dev_rd_fatal`
+and `random_mixed_2rank` pass and `dev_halt_train` fails in the same way.
 
 `bash .ci/run` on the tree before that change (CI=true, empty HOME, clean
 clone) passed in 69 min 41 s wall on the shared machine: `make test` 41
