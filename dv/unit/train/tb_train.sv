@@ -608,7 +608,8 @@ module tb_train;
     end
   endfunction
 
-  function automatic void reset_model();
+  // Device modes after a DRAM reset; the PHY taps are kept
+  function automatic void reset_devices();
     for (int r = 0; r < RANKS; r++) begin
       dev[r].wlvl = 0;
       dev[r].mpr = 0;
@@ -616,10 +617,18 @@ module tb_train;
       dev[r].vref_train = 0;
       dev[r].open = 0;
       dev[r].gap = 0;
-      dev[r].samples_at_tap = 0;
       for (int l = 0; l < LANES; l++) begin
         dev[r].vref[l] = mr_copy[r][6] & 6'h3F;
         dev[r].vref_now[l] = dev[r].vref[l];
+      end
+    end
+  endfunction
+
+  function automatic void reset_model();
+    reset_devices();
+    for (int r = 0; r < RANKS; r++) begin
+      dev[r].samples_at_tap = 0;
+      for (int l = 0; l < LANES; l++) begin
         dev[r].stored_ok[l] = 0;
         tap_wlvl[r][l] = 0;
         tap_gate[r][l] = 0;
@@ -1135,18 +1144,7 @@ module tb_train;
     freeze = 1'b0;
     init_done = 1'b0;
     restart_watch = 1;
-    for (int r = 0; r < RANKS; r++) begin
-      dev[r].wlvl = 0;
-      dev[r].mpr = 0;
-      dev[r].pda = 0;
-      dev[r].vref_train = 0;
-      dev[r].open = 0;
-      dev[r].gap = 0;
-      for (int l = 0; l < LANES; l++) begin
-        dev[r].vref[l] = mr_copy[r][6] & 6'h3F;
-        dev[r].vref_now[l] = dev[r].vref[l];
-      end
-    end
+    reset_devices();
     repeat (50) begin
       @(posedge clk);
       if (train_busy || m_mnt_valid || m_tap_valid) begin
