@@ -1184,12 +1184,15 @@ before it is read. Alert pulses are filtered, counted and raise their
 interrupts while the channel is halted, and they start no recovery.
 ERR_STATUS.REPLAY_RUN starts again from 0 at the halt.
 
-INIT_START closes the grants, waits until both queues are empty, and
-restarts initialization from the PHY step of section 5.5 with RESET_n low
-for INIT0.RESET_LOW clocks. STATUS.INIT_DONE is clear from the restart and
-INT_STATUS.INIT_DONE is raised again at its end. Boot training then runs as
-after the first initialization, and lines are granted again once
-STATUS.TRAIN_DONE is set. The shadow copies are applied as the
+INIT_START closes the grants and waits until both queues are empty and
+training and drift are idle, which includes the write-back of an ended step
+or measurement and an apply under way. It then restarts initialization from
+the PHY step of section 5.5 with RESET_n low for INIT0.RESET_LOW clocks. No
+tap write reaches the PHY while it initializes again, and STATUS.TRAIN_BUSY
+is clear once STATUS.HALTED has fallen. STATUS.INIT_DONE is clear from the
+restart and INT_STATUS.INIT_DONE is raised again at its end. Boot training
+then runs as after the first initialization, and lines are granted again
+once STATUS.TRAIN_DONE is set. The shadow copies are applied as the
 initialization restarts. A software MRS still pending is sent once the
 devices are ready, and the mode re-entries of an ended recovery are
 dropped, because the DRAM reset ends every mode. CTRL.ABANDON and a

@@ -403,8 +403,14 @@ Signal              Meaning
                     ``rb_valid`` stays low. Raised only once no read is
                     outstanding in the data path.
 ``err_close``       Level. The arbiter grants no line.
-``init_restart``    One clock, with both queues empty. The initialization
-                    unit restarts from the PHY step with a DRAM reset.
+``init_restart``    One clock, with both queues empty and ``train_idle``
+                    high. The initialization unit restarts from the PHY
+                    step with a DRAM reset.
+``train_idle``      Level, into the error unit: ``train_busy``,
+                    ``drift_busy`` and ``drift_tap_valid`` all low. The
+                    restart waits for it, so the taps of an ended step or
+                    measurement are written back before the PHY is
+                    initialized again.
 ``halted``          Level. The AXI ports answer every new burst with
                     SLVERR, as an illegal burst, and the register unit
                     lets a pending apply hold no grant and ignores
@@ -415,8 +421,9 @@ Signal              Meaning
                     Training writes the taps of an open step back from
                     its result registers and drops ``train_busy``, and
                     drift writes PROBE to 0 on the rank it holds and
-                    drops ``drift_busy``. Both stay idle until ``halt``
-                    falls.
+                    drops ``drift_busy``. Both then stay idle until
+                    ``halt`` falls at the restart, which waits for
+                    ``train_idle``.
 ==================  =====================================================
 
 ``dram_reset_n`` low also resets the error unit's command history, because

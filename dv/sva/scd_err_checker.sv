@@ -36,6 +36,7 @@ module scd_err_checker #(
     input logic                                    halted,
     input logic                                    init_done,
     input logic                                    queues_empty,
+    input logic                                    train_idle,
     input logic                                    dram_reset_n
 );
 
@@ -171,6 +172,10 @@ module scd_err_checker #(
   a_restart_empty :
   assert property (init_restart |-> queues_empty && init_done && !err_flush)
   else $error("initialization restarted with queued requests");
+
+  a_restart_train_idle :
+  assert property (init_restart |-> train_idle)
+  else $error("initialization restarted while training or drift still writes its taps");
 
   a_restart_ends_halt :
   assert property (init_restart |=> !halted)

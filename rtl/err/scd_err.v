@@ -38,6 +38,7 @@ module scd_err #(
     input  wire [`SCD_DQ_BYTES-1:0]             init_pda_mask,
     input  wire                                 dram_reset_n,
     input  wire                                 queues_empty,
+    input  wire                                 train_idle,
     /* verilator lint_off UNUSEDSIGNAL */  // recovery drains on rd_inflight instead
     input  wire                                 bus_idle,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -469,6 +470,7 @@ module scd_err #(
       .rd_inflight (rd_inflight),
       .queues_empty(queues_empty),
       .seq_open    (m_mnt_valid && !m_mnt_ready),
+      .train_idle  (train_idle),
       .freeze      (halt_freeze),
       .flush       (err_flush),
       .seq_hold    (seq_hold),

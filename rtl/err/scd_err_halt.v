@@ -16,6 +16,7 @@ module scd_err_halt (
     input wire rd_inflight,
     input wire queues_empty,
     input wire seq_open,
+    input wire train_idle,
 
     // holds and requests
     output wire freeze,
@@ -75,8 +76,11 @@ module scd_err_halt (
         end
       end
 
+      // An ended training step or drift measurement writes its taps back
+      // while the channel is closed, so the PHY is not initialized again
+      // under a tap write and training is idle at the restart.
       ST_CLOSE: begin
-        if ((settle_reg == SETTLE) && queues_empty) begin
+        if ((settle_reg == SETTLE) && queues_empty && train_idle) begin
           state_next = ST_RESTART;
         end
       end

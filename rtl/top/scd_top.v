@@ -467,6 +467,7 @@ module scd_top #(
   wire                                    init_restart;
   wire                                    halted;
   wire                                    halt_taken;
+  wire                                    train_idle;
 
   // training and drift
   wire                                    train_start;
@@ -1349,6 +1350,7 @@ module scd_top #(
       .init_pda_mask   (init_pda_mask),
       .dram_reset_n    (dram_reset_n),
       .queues_empty    (queues_empty),
+      .train_idle      (train_idle),
       .bus_idle        (bus_idle),
       .m_mnt_valid     (mnt_req[`SCD_MNT_ERR]),
       .m_mnt_cmd       (mnt_cmd[`SCD_MNT_ERR*`SCD_CMD_W +: `SCD_CMD_W]),
@@ -1458,8 +1460,10 @@ module scd_top #(
   // Training and drift
   // ==========================================================================
   // The halt has taken over once no read is outstanding and the queues
-  // flush, and it lasts through the restart clock.
+  // flush, and it lasts through the restart clock. The restart waits until
+  // training and drift have ended and written their taps back.
   assign halt_taken = err_flush | err_close;
+  assign train_idle = ~train_busy & ~(|drift_busy) & ~drift_tap_valid;
 
   scd_train #(
       .RANKS(RANKS)

@@ -80,6 +80,7 @@ module tb_err;
   logic                             init_done;
   logic                             dram_reset_n;
   logic                             queues_empty;
+  logic                             train_idle;
   logic                             err_reg_wr;
   logic [      `SCD_APB_ADDR_W-1:0] xreg_addr;
   logic [                     31:0] xreg_wdata;
@@ -170,6 +171,7 @@ module tb_err;
           .init_pda_mask   (init_pda_mask),
           .dram_reset_n    (dram_reset_n),
           .queues_empty    (queues_empty),
+          .train_idle      (train_idle),
           .bus_idle        (bus_idle),
           .m_mnt_valid     (m_mnt_valid[b]),
           .m_mnt_cmd       (m_mnt_cmd[b*CMD_W+:CMD_W]),
@@ -1082,6 +1084,7 @@ module tb_err;
     init_done = 1;
     dram_reset_n = 1;
     queues_empty = 1;
+    train_idle = 1;
     abandon = 0;
     init_start = 0;
     init_pda_mask = '0;
@@ -1649,7 +1652,7 @@ module tb_err;
   // the recovery in every build by taking the channel to the halt: the flush
   // waits for the reads in flight, and no recovery command or rollback
   // follows. INIT_START then closes, restarts the initialization once the
-  // queues are empty, and ends the halt. A pulse that ends after the restart
+  // queues are empty and training and drift are idle, and ends the halt. A pulse that ends after the restart
   // starts no recovery.
   task automatic pulse_ctrl(input bit is_abandon);
     if (is_abandon) abandon = 1;
@@ -1696,7 +1699,12 @@ module tb_err;
     wait_clocks(12);
     if (err_close != '1) fail("grants not closed after INIT_START");
     if (init_restart != '0) fail("restart with queued requests");
+    // training still writing the taps of its ended step back
+    train_idle = 0;
     queues_empty = 1;
+    wait_clocks(30);
+    if (init_restart != '0 || halted != '1) fail("restart before training and drift were idle");
+    train_idle = 1;
     n = 0;
     while (!init_restart[B_FULL] && n < 20) begin
       step();
