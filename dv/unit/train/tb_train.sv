@@ -765,16 +765,34 @@ module tb_train;
   int     restart_mr = -1;
   bit     restart_a7;
 
+  // The VREF step is halted at a write centering point or a VREFDQ point,
+  // and every tap write from the halt to the restart is counted.
+  localparam int HALT_WDQ = 30;
+  localparam int HALT_VREF = 30;
+
+  bit     wdq_watch;
+  bit     wdq_point_hit;
+  bit     vref_halted;
+  int     vref_halt_taps;
+  int     vref_halt_others;
+
   always @(posedge clk) begin
     if (rst_n && m_tap_valid && m_tap_ready) begin
       if (gate_watch && m_tap_kind == KIND_GATE && m_tap_lane == 4'hF && m_tap_rank == 0
           && m_tap_value == HALT_POINT)
         gate_point_hit = 1;
-      if (halt) begin
+      if (wdq_watch && m_tap_kind == KIND_WDQ && m_tap_lane == 4'hF && m_tap_rank == 0
+          && m_tap_value == HALT_WDQ && dev[0].vref_train)
+        wdq_point_hit = 1;
+      if (halt && !vref_halted) begin
         halt_taps++;
         if (m_tap_kind != KIND_GATE || m_tap_rank != 0)
           fail($sformatf("tap write of kind %0d to rank %0d under the halt of the GATE step",
                          m_tap_kind, m_tap_rank));
+      end
+      if (vref_halted) begin
+        if (m_tap_kind == KIND_WDQ && m_tap_rank == 0) vref_halt_taps++;
+        else vref_halt_others++;
       end
       if (restart_watch && restart_kind < 0) begin
         if (m_tap_kind == KIND_RDOFS || m_tap_kind == KIND_PROBE) begin
@@ -807,6 +825,7 @@ module tb_train;
     longint late_request;
     longint done_seen;
     longint busy_fell;
+    longint busy_seen;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
 
@@ -1170,6 +1189,106 @@ module tb_train;
     reg_read(12'h444, value);
     if (value != 0) fail($sformatf("GATE failure codes %08x after the restart with clean eyes", value));
     $display("halt: done");
+
+    // ------------------------------------------------------------------------
+    // Halt in the VREF step of rank 0, as CTRL.INIT_START makes it: the halt
+    // lasts at least seven clocks and until train_busy has fallen, and the
+    // restart then drops init_done at once. Halted in the write centering
+    // sweep, the WDQ taps go back to the stored results from before the
+    // step; halted in the VREFDQ sweep, to the write centering results
+    // stored when write centering ended.
+    // ------------------------------------------------------------------------
+    for (int part = 0; part < 2; part++) begin
+      string what;
+      int wdq_expect[LANES];
+      int vref_fail_before;
+      what = (part == 0) ? "halt in write centering" : "halt in the VREFDQ sweep";
+      noise_pct = 0;
+      reset_model();
+      plant_random();
+      for (int l = 0; l < LANES; l++) reg_write(12'h500 + 4 * l, (8'h18 + l) << 16);
+      for (int l = 0; l < LANES; l++)
+        wdq_expect[l] = (part == 0) ? 8'h18 + l : (wdq_eye[0][l].lo + wdq_eye[0][l].hi) / 2;
+      int_before = int_count;
+      reg_write(12'h400, 32'h21);
+      wdq_point_hit = 0;
+      wdq_watch = (part == 0);
+      start_training();
+      if (part == 0) wait (wdq_point_hit);
+      else wait (dev[0].vref_train && dev[0].vref_now[0] == HALT_VREF);
+      wdq_watch = 0;
+      repeat ($urandom_range(8, 0)) @(negedge clk);
+
+      // freeze, reads drain, then the halt of the restart
+      @(negedge clk);
+      freeze = 1'b1;
+      repeat (16 + $urandom_range(8, 0)) @(negedge clk);
+      reg_read(12'h44C, vref_fail_before);
+      @(negedge clk);
+      halt = 1'b1;
+      vref_halted = 1;
+      vref_halt_taps = 0;
+      vref_halt_others = 0;
+      halt_at = cyc;
+      repeat (7) @(negedge clk);
+      while (train_busy && cyc - halt_at < 400) @(negedge clk);
+      if (train_busy) fail($sformatf("%s: train_busy still set 400 clocks after the halt", what));
+      halt = 1'b0;
+      freeze = 1'b0;
+      init_done = 1'b0;
+      reset_devices();
+      late_request = 0;
+      done_seen = 0;
+      busy_seen = 0;
+      repeat (400) begin
+        @(posedge clk);
+        if (m_mnt_valid && late_request == 0) late_request = cyc;
+        if (train_done && done_seen == 0) done_seen = cyc;
+        if ((train_busy || m_tap_valid) && busy_seen == 0) busy_seen = cyc;
+      end
+      vref_halted = 0;
+      if (late_request != 0)
+        fail($sformatf("%s: training request offered at cycle %0d in the re-initialization", what, late_request));
+      if (done_seen != 0) fail($sformatf("%s: train_done set at cycle %0d", what, done_seen));
+      if (busy_seen != 0)
+        fail($sformatf("%s: train_busy or a tap write at cycle %0d in the re-initialization", what, busy_seen));
+      if (vref_halt_taps < LANES)
+        fail($sformatf("%s: %0d WDQ tap writes after the halt, the taps not written back", what, vref_halt_taps));
+      if (vref_halt_others != 0)
+        fail($sformatf("%s: %0d tap writes of another kind or rank after the halt", what, vref_halt_others));
+      for (int l = 0; l < LANES; l++) begin
+        if (tap_wdq[0][l] != wdq_expect[l])
+          fail($sformatf("%s: WDQ tap of lane %0d is %0d in the re-initialization, %0d expected", what, l,
+                         tap_wdq[0][l], wdq_expect[l]));
+        reg_read(12'h500 + 4 * l, value);
+        if (value[23:16] != wdq_expect[l])
+          fail($sformatf("%s: stored WDQ of lane %0d is %0d, %0d expected", what, l, value[23:16],
+                         wdq_expect[l]));
+      end
+      reg_read(12'h44C, value);
+      if (value != vref_fail_before)
+        fail($sformatf("%s: VREF failure codes %08x changed to %08x by the halt", what, vref_fail_before, value));
+      if (int_count != int_before) fail($sformatf("%s: training failure interrupt raised", what));
+      reg_read(12'h420, value);
+      if (value[1:0] != 2'b00) fail($sformatf("%s: TRN_STATUS %08x in the re-initialization", what, value));
+
+      // boot training after the restart
+      @(negedge clk);
+      init_done = 1'b1;
+      repeat (5) @(posedge clk);
+      if (!train_busy) fail($sformatf("%s: boot training did not start after the restart", what));
+      wait_done(1500000);
+      for (int l = 0; l < LANES; l++) begin
+        if (tap_wdq[0][l] != (wdq_eye[0][l].lo + wdq_eye[0][l].hi) / 2)
+          fail($sformatf("%s: WDQ lane %0d tap %0d after the restart, centre %0d", what, l, tap_wdq[0][l],
+                         (wdq_eye[0][l].lo + wdq_eye[0][l].hi) / 2));
+        if (dev[0].vref[l] - (vref_eye[0][l].lo + vref_eye[0][l].hi) / 2 > 1 ||
+            (vref_eye[0][l].lo + vref_eye[0][l].hi) / 2 - dev[0].vref[l] > 1)
+          fail($sformatf("%s: device %0d VREFDQ %0d after the restart", what, l, dev[0].vref[l]));
+      end
+      if (in_training_mode(0)) fail($sformatf("%s: rank 0 left in a training mode", what));
+      $display("%s: done", what);
+    end
     if (errors != 0) begin
       $display("TEST tb_train FAIL: %0d errors", errors);
     end else begin
