@@ -1190,14 +1190,16 @@ or measurement and an apply under way. It then restarts initialization from
 the PHY step of section 5.5 with RESET_n low for INIT0.RESET_LOW clocks. No
 tap write reaches the PHY while it initializes again, and STATUS.TRAIN_BUSY
 is clear once STATUS.HALTED has fallen. STATUS.INIT_DONE is clear from the
-restart and INT_STATUS.INIT_DONE is raised again at its end. Boot training
-then runs as after the first initialization, and lines are granted again
-once STATUS.TRAIN_DONE is set. The shadow copies are applied as the
-initialization restarts. A software MRS still pending is sent once the
-devices are ready, and the mode re-entries of an ended recovery are
-dropped, because the DRAM reset ends every mode. CTRL.ABANDON and a
-restart request are ignored before initialization has completed and while
-it runs again.
+restart and INT_STATUS.INIT_DONE is raised again at its end. A refresh,
+power-down or self-refresh sequence left waiting by the halt is dropped at
+the restart, and refresh counts its postponed REFs again from zero once
+initialization has completed. Boot training then runs as after the first
+initialization, and lines are granted again once STATUS.TRAIN_DONE is set.
+The shadow copies are applied as the initialization restarts. A software MRS
+still pending is sent once the devices are ready, and the mode re-entries of
+an ended recovery are dropped, because the DRAM reset ends every mode.
+CTRL.ABANDON and a restart request are ignored before initialization has
+completed and while it runs again.
 
 The recovery steps for software are listed below. They apply to
 INT_STATUS.REPLAY_LIMIT, to INT_STATUS.ALERT_STUCK while ERR_STATUS bit 2

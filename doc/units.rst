@@ -405,7 +405,8 @@ Signal              Meaning
 ``err_close``       Level. The arbiter grants no line.
 ``init_restart``    One clock, with both queues empty and ``train_idle``
                     high. The initialization unit restarts from the PHY
-                    step with a DRAM reset.
+                    step with a DRAM reset, and the refresh unit drops a
+                    waiting sequence as ``init_done`` falls.
 ``train_idle``      Level, into the error unit: ``train_busy``,
                     ``drift_busy`` and ``drift_tap_valid`` all low. The
                     restart waits for it, so the taps of an ended step or

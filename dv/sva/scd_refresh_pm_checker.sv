@@ -30,15 +30,11 @@ module scd_refresh_pm_checker #(
   wire awake_cmd = m_mnt_cmd inside {`SCD_CMD_PREA, `SCD_CMD_REF, `SCD_CMD_ZQCS,
                                      `SCD_CMD_PDE, `SCD_CMD_SRE};
 
-  // An exit placed by error recovery cancels a pending exit of that rank.
+  // An exit placed by error recovery cancels a pending exit of that rank,
+  // and a re-initialization drops the request with its sequence.
   a_hold_request :
-  assert property (m_mnt_valid && !m_mnt_ready && !(|err_exit) |=> m_mnt_valid && $stable(
-      m_mnt_cmd
-  ) && $stable(
-      m_mnt_rank
-  ) && $stable(
-      m_mnt_addr
-  ))
+  assert property (m_mnt_valid && !m_mnt_ready && !(|err_exit) |=> !init_done || (m_mnt_valid
+      && $stable(m_mnt_cmd) && $stable(m_mnt_rank) && $stable(m_mnt_addr)))
   else $error("maintenance request changed before ready");
 
   a_after_init :

@@ -379,6 +379,12 @@ module scd_refresh_pm #(
     // A rank that leaves service drops its power state with it.
     pd_next = pd_next & enable;
     sr_next = sr_next & enable;
+
+    // A re-initialization resets the devices, so a sequence left waiting by
+    // a halt is dropped with the REFs owed.
+    if (!init_done) begin
+      state_next = ST_IDLE;
+    end
   end
 
   // ==========================================================================
@@ -431,6 +437,12 @@ module scd_refresh_pm #(
         m_mnt_cmd   = `SCD_CMD_NOP;
       end
     endcase
+
+    // The sequence is dropped in the clock after init_done falls, and its
+    // request is withdrawn already in that clock.
+    if (!init_done) begin
+      m_mnt_valid = 1'b0;
+    end
   end
 
   assign m_mnt_rank   = rank_reg;

@@ -1016,11 +1016,11 @@ module scd_top #(
   // Training and drift withdraw their requests once a halt has taken over,
   // and the freeze covers the whole halt, so the placement never sees a
   // request dropped. The init_done term keeps them out of the power-up
-  // sequence, and keeps a refresh request left waiting by a halt out of
-  // the re-initialization.
+  // sequence. The refresh unit drops a sequence left waiting by a halt
+  // itself when the re-initialization starts.
   assign mnt_valid[`SCD_MNT_ERR]   = mnt_req[`SCD_MNT_ERR];
   assign mnt_valid[`SCD_MNT_INIT]  = mnt_req[`SCD_MNT_INIT] & ~err_freeze;
-  assign mnt_valid[`SCD_MNT_REF]   = mnt_req[`SCD_MNT_REF] & ~err_freeze & init_done;
+  assign mnt_valid[`SCD_MNT_REF]   = mnt_req[`SCD_MNT_REF] & ~err_freeze;
   assign mnt_valid[`SCD_MNT_TRAIN] = mnt_req[`SCD_MNT_TRAIN] & ~err_freeze & ~err_rd_hold &
                                      init_done;
   assign mnt_valid[`SCD_MNT_DRIFT] = mnt_req[`SCD_MNT_DRIFT] & ~err_freeze & ~err_rd_hold &

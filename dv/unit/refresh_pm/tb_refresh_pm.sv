@@ -135,6 +135,9 @@ module tb_refresh_pm;
     int zq_redo_at;
     bit drift_on;
     int wake_at;
+    int halt_at;
+    int halt_len;
+    int restart_len;
     // expectations
     bit expect_all_urgent;
     bit expect_postpone_max;
@@ -171,6 +174,9 @@ module tb_refresh_pm;
     plan.zq_redo_at = -1;
     plan.drift_on = 0;
     plan.wake_at = -1;
+    plan.halt_at = -1;
+    plan.halt_len = 0;
+    plan.restart_len = 0;
     plan.expect_all_urgent = 0;
     plan.expect_postpone_max = 0;
     plan.expect_pullin_max = 0;
@@ -312,6 +318,25 @@ module tb_refresh_pm;
     plan.min_sr = 3;
     plans.push_back(plan);
 
+    // A halt freezes placement with a refresh request waiting, refresh
+    // stops, and the re-initialization drops init_done. The waiting request
+    // must not outlive init_done, and the REFs owed at the halt must not be
+    // placed after the restart, which nothing can pull in here.
+    for (int fgr = 0; fgr < 2; fgr++) begin
+      plan = base($sformatf("halt and restart fgr %0d", fgr));
+      plan.fgr = fgr;
+      plan.refi = 400 << fgr;
+      plan.postpone = 4;
+      plan.pullin = 0;
+      plan.traffic = TRAFFIC_CONSTANT;
+      plan.bank_delay = 12;
+      plan.halt_at = 2000;
+      plan.halt_len = 1300;
+      plan.restart_len = 60;
+      plan.cycles = 7000;
+      plans.push_back(plan);
+    end
+
     plan = base("ZQCS interval");
     plan.zq_on = 1;
     plan.zq_interval = 700;
@@ -371,6 +396,13 @@ module tb_refresh_pm;
   int wakes;
   bit wake_slot;
   bit wake_rank;
+
+  // Halt model
+  bit halt_frozen;
+  longint halt_from;
+  longint restart_from;
+  int refs_after_restart;
+  logic [3:0] halt_cmd;
 
   function automatic int debt(input int rank);
     return ticks[rank] - refs[rank];
@@ -508,6 +540,12 @@ module tb_refresh_pm;
       if (r == 1 && !plan.two_ranks) continue;
       if (rank_hold[r] && !hold_prev[r]) idle_at_hold[r] = idle_clocks[r] + 1;
       hold_prev[r] = rank_hold[r];
+      if (halt_frozen || (restart_from >= 0 && !init_done)) begin
+        starved[r] = 0;
+        idle_clocks[r] = 0;
+        rank_pending[r] = 1'b0;
+        continue;
+      end
       case (plan.traffic)
         TRAFFIC_CONSTANT: work[r] = 1000;
         TRAFFIC_BURSTS:
@@ -630,6 +668,10 @@ module tb_refresh_pm;
     wakes = 0;
     wake_slot = 0;
     wake_rank = 0;
+    halt_frozen = 0;
+    halt_from = -1;
+    restart_from = -1;
+    refs_after_restart = 0;
     for (int r = 0; r < RANKS; r++) begin
       dram_state[r] = STATE_AWAKE;
       closed[r] = 0;
@@ -666,18 +708,46 @@ module tb_refresh_pm;
       end
       count_ticks();
       if (placed) dram_command(placed_cmd, placed_rank, placed_urgent);
-      check_debt();
+      if (placed && placed_cmd == `SCD_CMD_REF && restart_from >= 0) refs_after_restart++;
+      // refresh stops in the halt, so nothing is owed in the model's sense
+      if (!halt_frozen) check_debt();
       if (plan.sr_from >= 0 && cyc == plan.sr_to - 1 &&
           (dram_state[0] != STATE_SR || dram_state[1] != STATE_SR))
         fail("ranks not in self-refresh at the end of the request");
-      init_done = (cyc >= 20);
+
+      // Halt with a request waiting, then the restart: the devices are reset
+      // and refresh counts again from the end of the initialization.
+      if (plan.halt_at >= 0 && halt_from < 0 && cyc >= plan.halt_at && m_mnt_valid) begin
+        halt_frozen = 1;
+        halt_from = cyc;
+        halt_cmd = m_mnt_cmd;
+      end
+      if (halt_frozen && cyc == halt_from + plan.halt_len) begin
+        halt_frozen = 0;
+        restart_from = cyc;
+        for (int r = 0; r < RANKS; r++) begin
+          dram_state[r] = STATE_AWAKE;
+          closed[r] = 1;
+          last_cmd[r] = `SCD_CMD_NOP;
+          ck_acc[r] = r ? interval / 2 : 0;
+          ticks[r] = 0;
+          refs[r] = 0;
+          last_zq[r] = -1;
+          work[r] = 0;
+        end
+      end
+      init_done = (cyc >= 20) && !(restart_from >= 0 && cyc < restart_from + plan.restart_len);
       sr_req = (plan.sr_from >= 0 && cyc >= plan.sr_from && cyc < plan.sr_to);
-      if (!init_done && m_mnt_valid) fail("request before init_done");
       drive_recovery();
       drive_traffic();
       placed = 0;
       #0.1;
+      if (!init_done && m_mnt_valid) fail($sformatf("request %0d before init_done", m_mnt_cmd));
       bank_answer();
+      if (halt_frozen) begin
+        m_mnt_ready = 1'b0;
+        bank_wait   = -1;
+      end
       if (m_mnt_valid && m_mnt_ready) begin
         placed = 1;
         placed_cmd = m_mnt_cmd;
@@ -729,6 +799,8 @@ module tb_refresh_pm;
       if (plan.ref_on && ref_count == 0) fail("no REF at all");
       if (plan.drift_on && drift_windows < 5) fail($sformatf("%0d drift windows", drift_windows));
       if (plan.wake_at >= 0 && wakes != 1) fail("recovery exit not driven");
+      if (plan.halt_at >= 0 && restart_from < 0) fail("no refresh request to halt on");
+      if (plan.halt_at >= 0 && refs_after_restart == 0) fail("no REF after the restart");
       for (int r = 0; r < RANKS; r++) if (zq_owed[r]) fail($sformatf("rank %0d ZQCS still owed", r));
       // A rank may be back in power-down by now, so only self-refresh counts
       if (plan.sr_from >= 0 && (dram_state[0] == STATE_SR || dram_state[1] == STATE_SR))
