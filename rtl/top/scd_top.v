@@ -467,6 +467,7 @@ module scd_top #(
   wire                                    init_restart;
   wire                                    halted;
   wire                                    halt_taken;
+  wire                                    train_idle;
 
   // training and drift
   wire                                    train_start;
@@ -1015,11 +1016,11 @@ module scd_top #(
   // Training and drift withdraw their requests once a halt has taken over,
   // and the freeze covers the whole halt, so the placement never sees a
   // request dropped. The init_done term keeps them out of the power-up
-  // sequence, and keeps a refresh request left waiting by a halt out of
-  // the re-initialization.
+  // sequence. The refresh unit drops a sequence left waiting by a halt
+  // itself when the re-initialization starts.
   assign mnt_valid[`SCD_MNT_ERR]   = mnt_req[`SCD_MNT_ERR];
   assign mnt_valid[`SCD_MNT_INIT]  = mnt_req[`SCD_MNT_INIT] & ~err_freeze;
-  assign mnt_valid[`SCD_MNT_REF]   = mnt_req[`SCD_MNT_REF] & ~err_freeze & init_done;
+  assign mnt_valid[`SCD_MNT_REF]   = mnt_req[`SCD_MNT_REF] & ~err_freeze;
   assign mnt_valid[`SCD_MNT_TRAIN] = mnt_req[`SCD_MNT_TRAIN] & ~err_freeze & ~err_rd_hold &
                                      init_done;
   assign mnt_valid[`SCD_MNT_DRIFT] = mnt_req[`SCD_MNT_DRIFT] & ~err_freeze & ~err_rd_hold &
@@ -1349,6 +1350,7 @@ module scd_top #(
       .init_pda_mask   (init_pda_mask),
       .dram_reset_n    (dram_reset_n),
       .queues_empty    (queues_empty),
+      .train_idle      (train_idle),
       .bus_idle        (bus_idle),
       .m_mnt_valid     (mnt_req[`SCD_MNT_ERR]),
       .m_mnt_cmd       (mnt_cmd[`SCD_MNT_ERR*`SCD_CMD_W +: `SCD_CMD_W]),
@@ -1458,8 +1460,10 @@ module scd_top #(
   // Training and drift
   // ==========================================================================
   // The halt has taken over once no read is outstanding and the queues
-  // flush, and it lasts through the restart clock.
+  // flush, and it lasts through the restart clock. The restart waits until
+  // training and drift have ended and written their taps back.
   assign halt_taken = err_flush | err_close;
+  assign train_idle = ~train_busy & ~(|drift_busy) & ~drift_tap_valid;
 
   scd_train #(
       .RANKS(RANKS)
