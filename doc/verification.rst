@@ -666,9 +666,16 @@ stopped on a fault of the test, which has been fixed, and the fixed version
 passes on the final tree in the default build. ``dev_halt_train`` found
 two faults there: the reads taken after the TRAIN_START write stayed open
 in the halt, and a refresh request left waiting by the halt placed a PREA
-during the re-initialization. Both are fixed in ``scd_top``, and the test
-then passes its GATE case and fails its VREF case, as
-``dv/known_issues.txt`` records.
+during the re-initialization. With both fixed the test passed its GATE case
+and failed its VREF case, where the restart initialized the devices while
+training was still writing its taps back (STATUS 0x00000a02, TRAIN_BUSY
+set). The restart now waits until training and drift are idle, and the
+refresh unit drops a sequence left waiting by the halt itself when the
+re-initialization starts, in place of the gate in ``scd_top``.
+``dev_halt_train`` passes in both builds on that tree, ``tb_err`` checks the
+wait of the restart, ``tb_train`` halts training in the VREF step, in write
+centering and in the VREFDQ sweep, and ``tb_refresh_pm`` drops a waiting
+sequence at a re-initialization. No halt in the DESKEW step is tested.
 
 4 Targets
 =========

@@ -115,7 +115,8 @@ test and 140 top-level runs in 41 min wall and 192 CPU-minutes. The four
 failing runs are listed in the known issues: `qos_weights` (32
 single-line reads per port do not keep the ports waiting at the arbiter,
 so the shares follow read queue occupancy; `qos_weights_burst` keeps them
-waiting and passes) and `dev_halt_train` (below), each in both builds.
+waiting and passes) and `dev_halt_train`, each in both builds;
+`dev_halt_train` has since been fixed (below).
 `soak_short` runs two ranks with every feature on through 56 injected
 faults of nine kinds with no mismatch. `make coverage` after that run
 measured 94.4 % of the RTL's line points (4,886 of 5,174) and 98.2 % of
@@ -128,12 +129,13 @@ ranks, every fault kind). Its last run passed every seed (133,500 to
 no data mismatch), on the tree before the PROBE clear of a training stop
 and the changes that followed it.
 
-After that run, a refresh request left waiting by a halt was kept out of
-the re-initialization (`scd_top`). On that tree `dev_halt_drift`,
-`dev_replay_limit`, `dev_alert_stuck`, `dev_rd_fatal` and `soak_short`
-pass in the default build, and `dev_halt_train` passes its GATE case and
-fails its VREF case; in the minimal build `dev_alert_stuck`, `dev_rd_fatal`
-and `random_mixed_2rank` pass and `dev_halt_train` fails in the same way.
+After that run, a halt was made to wait for training and drift to end
+before it restarts initialization, and the refresh unit drops a sequence
+left waiting by a halt when the re-initialization starts. On that tree
+`dev_halt_train` passes in both builds, as do `dev_rd_fatal`,
+`dev_alert_stuck`, `reset_mid_traffic`, `power_down_self_refresh` and
+`refresh_postpone_1x`, with `dev_halt_drift`, `dev_replay_limit`,
+`drift_train_stop` and `soak_short` in the default build.
 
 `bash .ci/run` on the tree before that change (CI=true, empty HOME, clean
 clone) passed in 69 min 41 s wall on the shared machine: `make test` 41
@@ -294,7 +296,6 @@ and weaknesses of this release are:
 |---|---|---|
 | Random 2:1 traffic at 55 % of the data bus (`target_random`) | target miss | 43 %, bounded by tFAW at 47.1 % |
 | Weighted shares with single-line reads (`qos_weights`) | failing test | shares follow read queue occupancy, two arbiter changes tried; `qos_weights_burst` passes |
-| STATUS at the restart after INIT_START in the VREF step (`dev_halt_train`) | failing test | TRAIN_BUSY or TRAIN_DONE not clear as the restart initializes, cause not found |
 | Unit synthesis with 30 % port budgets (`scd_sched`, `scd_bank`, `scd_datapath`) | target miss | paths from input ports miss by 44 to 102 ps alone and close in the whole design |
 | Layout of `scd_dfi`, `scd_err`, `scd_arb_map`, `scd_train` and the units not placed | layout miss | see Layout |
 | CI on two cores within 60 minutes | miss | about 240 CPU-minutes |
