@@ -27,10 +27,9 @@ export ADDER_MAP_FILE      :=
 export SYNTH_HIERARCHICAL      ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
 
-# The read release queue of scd_datapath_tag_line (16 lines of 648 bits, 10,368
-# bits) is read in the clock of its pointer, so it stays in flops and the
-# limit is set above it. Every larger array sits behind a RAM wrapper.
-export SYNTH_MEMORY_MAX_BITS = 10368
+# Every array over 4,096 bits sits behind a RAM wrapper, which maps it to
+# the macros below at the same size.
+export SYNTH_MEMORY_MAX_BITS = 4096
 
 # Corners
 export CORNER               = WC

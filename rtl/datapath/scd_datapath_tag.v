@@ -229,8 +229,8 @@ module scd_datapath_tag #(
       rec_time_mem[rel_index], rd_discard_valid, rd_discard_all, rd_discard_since
   );
 
-  wire head_discard = rec_discard_reg[head_index] || ev_head;
-  wire next_discard = rec_discard_reg[next_index] || ev_next;
+  wire head_marked = rec_discard_reg[head_index];
+  wire next_marked = rec_discard_reg[next_index];
 
   // ==========================================================================
   // Word walk
@@ -257,6 +257,118 @@ module scd_datapath_tag #(
   reg [`SCD_TAG_W-1:0] late_tag_reg;
   reg [`SCD_SRC_W-1:0] late_src_reg;
 
+  // Walk per discard outcome
+  // The discard compare of this clock starts at a late input, so the walk
+  // runs for each outcome of the head and next compares and the compares
+  // only select the result.
+  localparam CASES = 4;
+  localparam RESULT_W = 3 + 1 + 2 + 1 + 1 + 2 + 1 + 1 + 2 * `SCD_TAG_W + 2 * `SCD_SRC_W +
+      1 + `SCD_RDF_W + 1;
+
+  wire [CASES*RESULT_W-1:0] walk_results;
+  reg  [      RESULT_W-1:0] walk_result;
+
+  genvar outcome;
+  generate
+    for (outcome = 0; outcome < CASES; outcome = outcome + 1) begin : g_walk
+      wire [           2:0] case_count;
+      wire                  case_late;
+      wire [           1:0] case_ends;
+      wire                  case_complete;
+      wire                  case_complete_discard;
+      wire [           1:0] case_complete_phase;
+      wire                  case_late_ended;
+      wire                  case_late_rank;
+      wire [`SCD_TAG_W-1:0] case_late_tag;
+      wire [`SCD_SRC_W-1:0] case_late_src;
+      wire                  case_fault_now;
+      wire [`SCD_RDF_W-1:0] case_fault_kind;
+      wire                  case_fault_rank;
+      wire [`SCD_TAG_W-1:0] case_fault_tag;
+      wire [`SCD_SRC_W-1:0] case_fault_src;
+
+      scd_datapath_tag_walk #(
+          .CLOCK_W(CLOCK_W)
+      ) u_walk (
+          .now             (now),
+          .s_rword_valid   (s_rword_valid),
+          .head_exists     (head_exists),
+          .head_first      (rec_first_mem[head_index]),
+          .head_last       (rec_last_mem[head_index]),
+          .head_discard    (head_marked || ((outcome & 1) != 0)),
+          .head_rank       (rec_rank_reg[head_index]),
+          .head_tag        (rec_tag_mem[head_index]),
+          .head_src        (rec_src_mem[head_index]),
+          .next_exists     (next_exists),
+          .next_first      (rec_first_mem[next_index]),
+          .next_last       (rec_last_mem[next_index]),
+          .next_discard    (next_marked || ((outcome & 2) != 0)),
+          .next_rank       (rec_rank_reg[next_index]),
+          .next_tag        (rec_tag_mem[next_index]),
+          .next_src        (rec_src_mem[next_index]),
+          .count_prev      (count_reg),
+          .late_prev       (late_reg),
+          .line_end_prev   (line_end_reg),
+          .run_open        (run_open_reg),
+          .late_end_prev   (late_end_reg),
+          .late_rank_prev  (late_rank_reg),
+          .late_tag_prev   (late_tag_reg),
+          .late_src_prev   (late_src_reg),
+          .spill           (spill_reg),
+          .spill_rank      (spill_rank_reg),
+          .spill_tag       (spill_tag_reg),
+          .spill_src       (spill_src_reg),
+          .rd_quiet        (rd_quiet),
+          .fault_hold      (fault_hold),
+          .count           (case_count),
+          .late            (case_late),
+          .ends            (case_ends),
+          .complete        (case_complete),
+          .complete_discard(case_complete_discard),
+          .complete_phase  (case_complete_phase),
+          .late_ended      (case_late_ended),
+          .late_rank       (case_late_rank),
+          .late_tag        (case_late_tag),
+          .late_src        (case_late_src),
+          .fault_now       (case_fault_now),
+          .fault_kind      (case_fault_kind),
+          .fault_rank      (case_fault_rank),
+          .fault_tag       (case_fault_tag),
+          .fault_src       (case_fault_src)
+      );
+
+      assign walk_results[outcome*RESULT_W+:RESULT_W] = {
+        case_count,
+        case_late,
+        case_ends,
+        case_complete,
+        case_complete_discard,
+        case_complete_phase,
+        case_late_ended,
+        case_late_rank,
+        case_late_tag,
+        case_late_src,
+        case_fault_now,
+        case_fault_kind,
+        case_fault_rank,
+        case_fault_tag,
+        case_fault_src
+      };
+    end
+  endgenerate
+
+  // Outcome select
+  always @(*) begin
+    case ({
+      ev_next, ev_head
+    })
+      2'b00:   walk_result = walk_results[0*RESULT_W+:RESULT_W];
+      2'b01:   walk_result = walk_results[1*RESULT_W+:RESULT_W];
+      2'b10:   walk_result = walk_results[2*RESULT_W+:RESULT_W];
+      default: walk_result = walk_results[3*RESULT_W+:RESULT_W];
+    endcase
+  end
+
   wire [2:0] count;
   wire late;
   wire [1:0] ends;
@@ -274,55 +386,23 @@ module scd_datapath_tag #(
   wire [`SCD_TAG_W-1:0] fault_tag;
   wire [`SCD_SRC_W-1:0] fault_src;
 
-  scd_datapath_tag_walk #(
-      .CLOCK_W(CLOCK_W)
-  ) u_walk (
-      .now             (now),
-      .s_rword_valid   (s_rword_valid),
-      .head_exists     (head_exists),
-      .head_first      (rec_first_mem[head_index]),
-      .head_last       (rec_last_mem[head_index]),
-      .head_discard    (head_discard),
-      .head_rank       (rec_rank_reg[head_index]),
-      .head_tag        (rec_tag_mem[head_index]),
-      .head_src        (rec_src_mem[head_index]),
-      .next_exists     (next_exists),
-      .next_first      (rec_first_mem[next_index]),
-      .next_last       (rec_last_mem[next_index]),
-      .next_discard    (next_discard),
-      .next_rank       (rec_rank_reg[next_index]),
-      .next_tag        (rec_tag_mem[next_index]),
-      .next_src        (rec_src_mem[next_index]),
-      .count_prev      (count_reg),
-      .late_prev       (late_reg),
-      .line_end_prev   (line_end_reg),
-      .run_open        (run_open_reg),
-      .late_end_prev   (late_end_reg),
-      .late_rank_prev  (late_rank_reg),
-      .late_tag_prev   (late_tag_reg),
-      .late_src_prev   (late_src_reg),
-      .spill           (spill_reg),
-      .spill_rank      (spill_rank_reg),
-      .spill_tag       (spill_tag_reg),
-      .spill_src       (spill_src_reg),
-      .rd_quiet        (rd_quiet),
-      .fault_hold      (fault_hold),
-      .count           (count),
-      .late            (late),
-      .ends            (ends),
-      .complete        (complete),
-      .complete_discard(complete_discard),
-      .complete_phase  (complete_phase),
-      .late_ended      (late_ended),
-      .late_rank       (late_rank),
-      .late_tag        (late_tag),
-      .late_src        (late_src),
-      .fault_now       (fault_now),
-      .fault_kind      (fault_kind),
-      .fault_rank      (fault_rank),
-      .fault_tag       (fault_tag),
-      .fault_src       (fault_src)
-  );
+  assign {
+    count,
+    late,
+    ends,
+    complete,
+    complete_discard,
+    complete_phase,
+    late_ended,
+    late_rank,
+    late_tag,
+    late_src,
+    fault_now,
+    fault_kind,
+    fault_rank,
+    fault_tag,
+    fault_src
+  } = walk_result;
 
   // ==========================================================================
   // Release

@@ -82,27 +82,112 @@ module scd_datapath_tag_line #(
   // ==========================================================================
   // Line queue
   // ==========================================================================
-  // The free entry at the write pointer is written in every clock and a push
-  // only moves the pointer, so the late push decision drives no data enable.
-  wire [LINE_W-1:0] queue_m_data;
+  localparam PTR_W = $clog2(LINE_DEPTH);
+  localparam COUNT_W = $clog2(LINE_DEPTH + 1);
+  localparam STAGE_LINES = 2;
 
-  scd_fifo #(
-      .WIDTH         (LINE_W),
-      .DEPTH         (LINE_DEPTH),
-      .WRITE_ON_READY(1)
-  ) u_queue (
+  reg  [  PTR_W-1:0] wr_ptr_reg;
+  reg  [  PTR_W-1:0] rd_ptr_reg;
+  reg  [COUNT_W-1:0] count_reg;
+
+  wire               push = queue_write && queue_s_ready;
+  wire               pop = queue_pop && queue_m_valid;
+  wire [ LINE_W-1:0] line_word = {line_dbi_n, line_data};
+
+  assign queue_s_ready = (count_reg != LINE_DEPTH[COUNT_W-1:0]);
+  assign queue_m_valid = (count_reg != {COUNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg <= {PTR_W{1'b0}};
+      rd_ptr_reg <= {PTR_W{1'b0}};
+      count_reg  <= {COUNT_W{1'b0}};
+    end else begin
+      if (push) begin
+        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+      end
+      if (push && !pop) begin
+        count_reg <= count_reg + 1'b1;
+      end else if (pop && !push) begin
+        count_reg <= count_reg - 1'b1;
+      end
+    end
+  end
+
+  // Line store
+  // The free line at the write pointer is written in every clock with space
+  // and a push only moves the pointer, so the late push decision drives no
+  // data enable. A line written while the head stage has room is never read
+  // from the store.
+  wire [ PTR_W-1:0] fill_addr = rd_ptr_reg + {{(PTR_W - 2) {1'b0}}, 2'd2};
+  wire              fill_read = (count_reg > STAGE_LINES[COUNT_W-1:0]);
+  wire [LINE_W-1:0] fill_ram_data;
+  wire              store_write;
+
+  scd_ram_1r1w #(
+      .DEPTH(LINE_DEPTH),
+      .WIDTH(LINE_W)
+  ) u_store (
       .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(queue_write),
-      .s_ready(queue_s_ready),
-      .s_data ({line_dbi_n, line_data}),
-      .m_valid(queue_m_valid),
-      .m_ready(queue_pop),
-      .m_data (queue_m_data),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
-      .count  ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .wr_en  (store_write),
+      .wr_addr(wr_ptr_reg),
+      .wr_data(line_word),
+      .rd_en  (fill_read),
+      .rd_addr(fill_addr),
+      .rd_data(fill_ram_data)
   );
+
+  // Head stage
+  // The two oldest lines are also held in flops, at the low pointer bit,
+  // so the head is read in the clock of its pointer. While fewer than two
+  // lines wait, the line at the write pointer is written into the stage
+  // as into the store. A pop refills the freed stage line in the next clock
+  // with the line two places behind the old head, read from the store in
+  // the clock of the pop. That line is written into the store in the same
+  // clock when exactly two lines wait, so a copy of the line is kept for
+  // that case.
+  reg  [LINE_W-1:0] stage0_reg;
+  reg  [LINE_W-1:0] stage1_reg;
+  reg  [LINE_W-1:0] fill_line_reg;
+  reg               fill_reg;
+  reg               fill_bypass_reg;
+
+  wire              stage_write = (count_reg < STAGE_LINES[COUNT_W-1:0]);
+  wire              fill_bypass = (count_reg == STAGE_LINES[COUNT_W-1:0]);
+
+  assign store_write = queue_s_ready && !stage_write;
+  wire [LINE_W-1:0] fill_data = fill_bypass_reg ? fill_line_reg : fill_ram_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_reg        <= 1'b0;
+      fill_bypass_reg <= 1'b0;
+    end else begin
+      fill_reg        <= pop;
+      fill_bypass_reg <= fill_bypass;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_bypass) begin
+      fill_line_reg <= line_word;
+    end
+    if (stage_write && !wr_ptr_reg[0]) begin
+      stage0_reg <= line_word;
+    end else if (fill_reg && rd_ptr_reg[0]) begin
+      stage0_reg <= fill_data;
+    end
+    if (stage_write && wr_ptr_reg[0]) begin
+      stage1_reg <= line_word;
+    end else if (fill_reg && !rd_ptr_reg[0]) begin
+      stage1_reg <= fill_data;
+    end
+  end
+
+  wire [LINE_W-1:0] queue_m_data = rd_ptr_reg[0] ? stage1_reg : stage0_reg;
 
   // ==========================================================================
   // Released line data

@@ -18,6 +18,7 @@ dv/sva/scd_secded_enc_checker.sv
 dv/sva/scd_secded_dec_checker.sv
 dv/sva/scd_dbi_checker.sv
 dv/sva/scd_datapath_wr_checker.sv
+dv/sva/scd_datapath_tag_line_checker.sv
 dv/sva/scd_datapath_tag_checker.sv
 dv/sva/scd_datapath_rd_checker.sv
 dv/sva/scd_datapath_rmw_checker.sv
