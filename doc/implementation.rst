@@ -267,10 +267,11 @@ scheduler's issue into the write queue's pending count. Worst hold before
 clock tree synthesis is +35.9 ps at the slow corner and +14.9 ps at the
 fast corner.
 
-The read release queue of ``scd_datapath_tag_line`` (an ``scd_fifo`` of 16
-lines of 648 bits) is read in the clock of its pointer and stays in flops,
-so the configuration raises the flow's memory limit
-(``SYNTH_MEMORY_MAX_BITS``) to its 10,368 bits.
+The read release queue of ``scd_datapath_tag_line`` keeps its lines in a
+register file behind the RAM wrapper (section 7.1), so the flow's memory
+limit (``SYNTH_MEMORY_MAX_BITS``) is back at 4,096 bits, the size above
+which the wrapper maps an array to macros. The runs above were made with
+the queue in flops and the limit at 10,368 bits.
 
 5 Bus Direction
 ===============
@@ -385,15 +386,50 @@ selects are registers, so the words reach DBI removal and the SECDED
 decode in parallel with the walk, and only ``rel_valid`` depends on the
 walk.
 
-The line queue is an ``scd_fifo`` with ``WRITE_ON_READY`` set, which writes
-the free entry at the write pointer in every clock in which the queue has
-room. A push only moves the pointer, so the late push decision drives no
-data enable. The queue holds 16 lines of 648 bits in flops, enough for the
-longest parity window (15 clocks) at one read per clock. A line that ends
-in phase 3 never takes the bypass, and because only a burst that starts in
-phase 0 ends there, that choice also follows from ``count_reg``. The check
-of the word after a completed line adds one term to two fault conditions of
-the walk and one register for the phase 3 case.
+The line queue holds 16 lines of 648 bits, enough for the longest parity
+window (15 clocks) at one read per clock. The lines are kept in a
+register file behind the RAM wrapper (``u_store``), which maps it to 15
+``fakeregfile_32x46`` macros side by side, and the two oldest lines are
+also kept in a head stage of two flop lines, selected by the low bit of
+the read pointer. The head is therefore read in the clock of its pointer,
+as from flops, and the release timing seen by the rest of the data path
+is that of a flop queue. The line at the write pointer is written in every
+clock in which the queue has room, into the head stage while fewer than
+two lines wait and into the register file otherwise. A push only moves the
+pointer, so the late push decision drives no data enable. A pop refills
+the freed stage line in the next clock with the line two places behind the
+old head, which the register file reads in the clock of the pop from an
+address of registers alone. When exactly two lines wait, that line is the
+one written in the clock of the pop, so it is also copied into
+``fill_line_reg`` and taken from there. The table below lists the
+registers of the queue.
+
+===================  ======  ================================================
+Register             Width   Contents
+===================  ======  ================================================
+``wr_ptr_reg``       4       Write pointer
+``rd_ptr_reg``       4       Read pointer, the head line
+``count_reg``        5       Lines waiting
+``stage0_reg``       648     Head stage line at an even pointer
+``stage1_reg``       648     Head stage line at an odd pointer
+``fill_line_reg``    648     Line written while exactly two lines wait
+``fill_reg``         1       A pop in the previous clock, refill the stage
+``fill_bypass_reg``  1       Refill from ``fill_line_reg``
+===================  ======  ================================================
+
+A line that ends in phase 3 never takes the bypass, and because only a
+burst that starts in phase 0 ends there, that choice also follows from
+``count_reg``. The check of the word after a completed line adds one term
+to two fault conditions of the walk and one register for the phase 3 case.
+
+The discard of the error unit (``rd_discard_since``) arrives late in the
+clock and is compared with the issue times of the head and next records.
+Rather than wait for those compares, the walk is built four times
+(``g_walk``), once for each outcome of the two compares, with the held
+discard marks of the records in each copy, and the compares only select
+the result. The discard rules are those of the single walk, and the path
+from the discard time passes a compare and a four-way select instead of
+the walk.
 
 A line whose next CK holds a word does not take the bypass either,
 because its run has not ended. That CK also follows from ``count_reg``, so
@@ -514,8 +550,9 @@ Module                       Content
 ``scd_datapath_tag_issue``   Word-stage clock, read command capture, discard
                              rules and issue stage
 ``scd_datapath_tag_walk``    Window compares and the word walk over the four
-                             phases
-``scd_datapath_tag_line``    Line assembly and the 16-line release queue
+                             phases, one instance per discard outcome
+``scd_datapath_tag_line``    Line assembly and the 16-line release queue in a
+                             register file with a two-line head stage
 ``scd_datapath_tag_info``    Request information tables and the released line
                              lookups
 ===========================  ==================================================
