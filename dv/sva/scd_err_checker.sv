@@ -27,6 +27,9 @@ module scd_err_checker #(
     input logic                                    err_rd_hold,
     input logic                                    rb_valid,
     input logic                                    rd_discard_valid,
+    input logic [                 `SCD_TIME_W-1:0] rd_discard_since,
+    input logic [                 `SCD_TIME_W-1:0] err_now,
+    input logic [              `SCD_CFG_ERR_W-1:0] cfg_err,
     input logic                                    alert_busy,
     input logic                                    read_busy,
     input logic                                    pulse_low,
@@ -149,6 +152,12 @@ module scd_err_checker #(
   a_discard_in_freeze :
   assert property (rd_discard_valid |-> err_freeze)
   else $error("discard outside the freeze");
+
+  // The registered start skips the clock in which the window setting changes
+  a_discard_since :
+  assert property (rd_discard_valid && $stable(cfg_err[`SCD_ERR_PAR_WIN]) |->
+                   rd_discard_since == err_now - `SCD_TIME_W'(cfg_err[`SCD_ERR_PAR_WIN]))
+  else $error("discard window start is not the current time less the window");
 
   a_rollback_source :
   assert property (rb_valid |-> alert_busy || read_busy)

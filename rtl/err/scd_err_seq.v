@@ -762,6 +762,23 @@ module scd_err_seq #(
   // issue, which is no later than this clock for the oldest read of the
   // window.
   assign discard_valid = start_new;
-  assign discard_since = par_since;
+
+  // Discard window start
+  // The start goes through the read tag walk of the data path in the same
+  // clock, so it leaves from a register. A discard is raised only while
+  // idle, where the start is the current time less the window, so the
+  // register loads that value for the next clock. The time holds at zero
+  // in reset.
+  reg [TIME_W-1:0] discard_since_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      discard_since_reg <= {TIME_W{1'b0}} - {{(TIME_W - 8) {1'b0}}, cfg_par_win};
+    end else begin
+      discard_since_reg <= now + 1'b1 - {{(TIME_W - 8) {1'b0}}, cfg_par_win};
+    end
+  end
+
+  assign discard_since = discard_since_reg;
 
 endmodule
