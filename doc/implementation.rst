@@ -271,7 +271,10 @@ The read release queue of ``scd_datapath_tag_line`` keeps its lines in a
 register file behind the RAM wrapper (section 7.1), so the flow's memory
 limit (``SYNTH_MEMORY_MAX_BITS``) is back at 4,096 bits, the size above
 which the wrapper maps an array to macros. The runs above were made with
-the queue in flops and the limit at 10,368 bits.
+the queue in flops and the limit at 10,368 bits. The register-file queue,
+the walk per discard outcome (section 7.1) and the registered discard
+start of the error unit have not been synthesized, so the cell counts and
+the worst paths of ``scd_datapath`` above are those of the flop queue.
 
 5 Bus Direction
 ===============
@@ -430,6 +433,15 @@ discard marks of the records in each copy, and the compares only select
 the result. The discard rules are those of the single walk, and the path
 from the discard time passes a compare and a four-way select instead of
 the walk.
+
+The discard start itself leaves the error unit from a register
+(``discard_since_reg`` of ``scd_err_seq``). A discard is raised only while
+the recovery sequence is idle, where the start is the current time less
+PAR_WIN, so the register is loaded in every clock with the time of the
+next clock less the PAR_WIN of the next clock (``cfg_par_win_next`` of
+``scd_err_regs``, which includes a register write in this clock). The data
+path therefore sees the same start in the same clock as before, and the
+error checker asserts it at every discard.
 
 A line whose next CK holds a word does not take the bypass either,
 because its run has not ended. That CK also follows from ``count_reg``, so

@@ -410,6 +410,7 @@ module scd_alert_formal #(
       .cfg_crc_pw      (WW'(CRC_PW)),
       .cfg_par_pw      (WW'(PAR_PW)),
       .cfg_par_win     (cfg_err[`SCD_ERR_PAR_WIN]),
+      .cfg_par_win_next(cfg_err[`SCD_ERR_PAR_WIN]),
       .cfg_crc_win     (cfg_err[`SCD_ERR_CRC_WIN]),
       .cfg_replay_limit(8'd8),
       .pulse_start     (pulse_start),

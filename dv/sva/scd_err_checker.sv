@@ -153,9 +153,8 @@ module scd_err_checker #(
   assert property (rd_discard_valid |-> err_freeze)
   else $error("discard outside the freeze");
 
-  // The registered start skips the clock in which the window setting changes
   a_discard_since :
-  assert property (rd_discard_valid && $stable(cfg_err[`SCD_ERR_PAR_WIN]) |->
+  assert property (rd_discard_valid |->
                    rd_discard_since == err_now - `SCD_TIME_W'(cfg_err[`SCD_ERR_PAR_WIN]))
   else $error("discard window start is not the current time less the window");
 

@@ -170,6 +170,7 @@ module scd_err #(
   wire [        7:0] cfg_replay_limit;
   wire [        7:0] cfg_fatal_limit;
   wire [       15:0] cfg_quiet;
+  wire [        7:0] cfg_par_win_next;
   wire [        7:0] replay_run;
   wire [        7:0] fault_run;
   wire               alert_busy;
@@ -211,6 +212,7 @@ module scd_err #(
       .cfg_replay_limit(cfg_replay_limit),
       .cfg_fatal_limit (cfg_fatal_limit),
       .cfg_quiet       (cfg_quiet),
+      .cfg_par_win_next(cfg_par_win_next),
       .ev_alert        (pulse_start),
       .ev_glitch       (glitch),
       .ev_stuck        (pulse_stuck),
@@ -381,6 +383,7 @@ module scd_err #(
       .cfg_crc_pw      (cfg_crc_pw),
       .cfg_par_pw      (cfg_par_pw),
       .cfg_par_win     (cfg_err[`SCD_ERR_PAR_WIN]),
+      .cfg_par_win_next(cfg_par_win_next),
       .cfg_crc_win     (cfg_err[`SCD_ERR_CRC_WIN]),
       .cfg_replay_limit(cfg_replay_limit),
       .pulse_start     (pulse_start),

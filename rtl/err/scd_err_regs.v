@@ -27,6 +27,7 @@ module scd_err_regs #(
     output wire [                 7:0] cfg_replay_limit,
     output wire [                 7:0] cfg_fatal_limit,
     output wire [                15:0] cfg_quiet,
+    output wire [                 7:0] cfg_par_win_next,
 
     // events
     input  wire                        ev_alert,
@@ -157,6 +158,10 @@ module scd_err_regs #(
   assign cfg_quiet        = quiet_reg;
 
   assign cfg_err          = {12'd0, rd_retry_reg, crc_win_reg, par_win_reg};
+
+  // Window of the next clock, for the registered discard start
+  assign cfg_par_win_next = !rst_n ? RST_PAR_WIN :
+                            (write && (offset == OFS_WINDOW)) ? xreg_wdata[7:0] : par_win_reg;
 
   // ==========================================================================
   // Counters

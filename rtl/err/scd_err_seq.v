@@ -22,6 +22,7 @@ module scd_err_seq #(
     input  wire [             WIDTH_W-1:0] cfg_crc_pw,
     input  wire [             WIDTH_W-1:0] cfg_par_pw,
     input  wire [                   7:0] cfg_par_win,
+    input  wire [                   7:0] cfg_par_win_next,
     input  wire [                   7:0] cfg_crc_win,
     input  wire [                   7:0] cfg_replay_limit,
 
@@ -767,15 +768,15 @@ module scd_err_seq #(
   // The start goes through the read tag walk of the data path in the same
   // clock, so it leaves from a register. A discard is raised only while
   // idle, where the start is the current time less the window, so the
-  // register loads that value for the next clock. The time holds at zero
-  // in reset.
+  // register loads the time and window of the next clock. The time holds at
+  // zero in reset.
   reg [TIME_W-1:0] discard_since_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      discard_since_reg <= {TIME_W{1'b0}} - {{(TIME_W - 8) {1'b0}}, cfg_par_win};
+      discard_since_reg <= {TIME_W{1'b0}} - {{(TIME_W - 8) {1'b0}}, cfg_par_win_next};
     end else begin
-      discard_since_reg <= now + 1'b1 - {{(TIME_W - 8) {1'b0}}, cfg_par_win};
+      discard_since_reg <= now + 1'b1 - {{(TIME_W - 8) {1'b0}}, cfg_par_win_next};
     end
   end
 
