@@ -1616,7 +1616,7 @@ the new line number and text. ``run.sh ID...`` runs only the named rows.
 7.3 Results
 -----------
 
-The table holds 99 rows, M01 to M104 without M17, M56, M69, M97 and M101.
+The table holds 101 rows, M01 to M106 without M17, M56, M69, M97 and M101.
 M56 left it because it does not build (a zero-width timer in the extra
 generate pass), and M69 because its line is gone. M87 was drawn with seed
 2026122101 on ``scd_err_halt.v``, the file of the channel halt, with the
@@ -1624,15 +1624,15 @@ error unit test (``draw.sh 2026122101 1 unit/err rtl/err/scd_err_halt.v``),
 and M88 with seed 88 on ``scd_bank_run.v``, the file of the read run limit,
 with the bank unit test. The results of one run of ``make mutants`` (bash
 .ci/run on the tree before M87 was drawn), of ``run.sh M87`` and ``run.sh
-M88``, and of ``run.sh`` on each row from M89 to M104 are listed in the
-following table.
+M88``, of ``run.sh`` on each row from M89 to M104, and of ``run.sh M105``
+and ``run.sh M106`` are listed in the following table.
 
 ==========  ====  ======  ==========  =========
 Test        Rows  Killed  Equivalent  Surviving
 ==========  ====  ======  ==========  =========
 axi_port    7     7       0           0
 arb_map     4     4       0           0
-datapath    14    12      2           0
+datapath    15    13      2           0
 dfi         5     4       1           0
 bank        13    10      3           0
 sched       18    17      1           0
@@ -1645,13 +1645,14 @@ drift       3     2       1           0
 wcrc        2     2       0           0
 ecc_log     2     2       0           0
 scrub       2     2       0           0
-Total       100   90      10          0
+Total       101   91      10          0
 ==========  ====  ======  ==========  =========
 
 M91 was drawn on the count decrement of the release queue in
-``scd_datapath_tag_line.v``. That queue is now an ``scd_fifo``, so the row
-follows the same decrement into ``scd_fifo.v`` and keeps the data path
-test.
+``scd_datapath_tag_line.v``. While that queue was an ``scd_fifo`` the row
+followed the decrement into ``scd_fifo.v``. The queue now keeps its lines
+in a register file with its own pointers and count, so the row is back on
+the decrement in ``scd_datapath_tag_line.v`` and keeps the data path test.
 
 M103 and M104 were written by hand on the halt and settle logic rather
 than drawn. M103 leaves ``halting_reg`` clear when a halt is taken, so the
@@ -1667,6 +1668,15 @@ M105 was written by hand on the next-clock mask of ``scd_bank_timer``,
 which loads the current mask in place of the next-clock one after an
 update. ``tb_bank`` kills it at cycle 423 on a ``bank_act_ok`` hint
 (``run.sh M105`` alone).
+
+M106 was written by hand on the head stage of the read release queue. It
+never refills the stage from ``fill_line_reg``, so a pop with exactly two
+lines waiting refills the freed stage line from the register file before
+that line has been written there. ``tb_datapath`` kills it on the head
+assertion of the queue checker. With the register-file queue, the walk
+per discard outcome and the registered discard start in place, ``run.sh``
+was run on M89, M91, M92 and M106 (data path) and on M31, M32, M33 and
+M102 (error unit, whose lines moved), and every one of them was killed.
 
 M101 does not build for the same reason as M56. It was the only candidate
 line of ``scd_bank_timer_array.v``, which therefore has no row. M97 delays
