@@ -206,17 +206,19 @@ the scheduler at least +355.6 ps. The whole design has not been
 synthesized with the next-clock hints, and the unit has not been
 synthesized with a smaller input budget.
 
-``scd_datapath`` has grown from 108,314 cells on the tree before the
-channel halt to 147,359 on the current tree. The line queue of the read tag
-tracking (``u_tag.u_line``) alone takes 55,885 cells and its tag
-information (``u_tag.u_info``) 27,675. The unit misses the slow corner by
-63.0 ps at 8 endpoints (252.6 ps in all), each reached from a port. The
-worst path (43 levels) starts at the discard time from the error unit
-(``rd_discard_since``), passes the tag walk (``u_tag.u_walk``) and ends at
-the kind field of the ECC output register (``u_rd.out_kind_reg``). No path
-that starts at a register fails. On the tree before the channel halt the
-worst path ended at ``fwd_ready`` with +416 ps, and the read word inputs
-reached the same kind field with +605 ps.
+``scd_datapath`` had grown from 108,314 cells on the tree before the
+channel halt to 147,359 on the tree with the release queue in flops. The
+line queue of the read tag tracking (``u_tag.u_line``) alone took 55,885
+cells and its tag information (``u_tag.u_info``) 27,675. The unit missed
+the slow corner by 63.0 ps at 8 endpoints (252.6 ps in all), each reached
+from a port. The worst path (43 levels) started at the discard time from
+the error unit (``rd_discard_since``), passed the tag walk
+(``u_tag.u_walk``) and ended at the kind field of the ECC output register
+(``u_rd.out_kind_reg``). No path that started at a register failed. Section
+7.1 gives the changes made since for this path and for the queue, which
+have not been synthesized. On the tree before the channel halt the worst
+path ended at ``fwd_ready`` with +416 ps, and the read word inputs reached
+the same kind field with +605 ps.
 
 The worst path of ``scd_axi_port`` runs from ``rret_slot`` through the
 bypass decision into ``has_pred_reg``. The R outputs are driven by the R
