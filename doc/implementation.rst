@@ -206,17 +206,19 @@ the scheduler at least +355.6 ps. The whole design has not been
 synthesized with the next-clock hints, and the unit has not been
 synthesized with a smaller input budget.
 
-``scd_datapath`` has grown from 108,314 cells on the tree before the
-channel halt to 147,359 on the current tree. The line queue of the read tag
-tracking (``u_tag.u_line``) alone takes 55,885 cells and its tag
-information (``u_tag.u_info``) 27,675. The unit misses the slow corner by
-63.0 ps at 8 endpoints (252.6 ps in all), each reached from a port. The
-worst path (43 levels) starts at the discard time from the error unit
-(``rd_discard_since``), passes the tag walk (``u_tag.u_walk``) and ends at
-the kind field of the ECC output register (``u_rd.out_kind_reg``). No path
-that starts at a register fails. On the tree before the channel halt the
-worst path ended at ``fwd_ready`` with +416 ps, and the read word inputs
-reached the same kind field with +605 ps.
+``scd_datapath`` had grown from 108,314 cells on the tree before the
+channel halt to 147,359 on the tree with the release queue in flops. The
+line queue of the read tag tracking (``u_tag.u_line``) alone took 55,885
+cells and its tag information (``u_tag.u_info``) 27,675. The unit missed
+the slow corner by 63.0 ps at 8 endpoints (252.6 ps in all), each reached
+from a port. The worst path (43 levels) started at the discard time from
+the error unit (``rd_discard_since``), passed the tag walk
+(``u_tag.u_walk``) and ended at the kind field of the ECC output register
+(``u_rd.out_kind_reg``). No path that started at a register failed. Section
+7.1 gives the changes made since for this path and for the queue, which
+have not been synthesized. On the tree before the channel halt the worst
+path ended at ``fwd_ready`` with +416 ps, and the read word inputs reached
+the same kind field with +605 ps.
 
 The worst path of ``scd_axi_port`` runs from ``rret_slot`` through the
 bypass decision into ``has_pred_reg``. The R outputs are driven by the R
@@ -267,10 +269,14 @@ scheduler's issue into the write queue's pending count. Worst hold before
 clock tree synthesis is +35.9 ps at the slow corner and +14.9 ps at the
 fast corner.
 
-The read release queue of ``scd_datapath_tag_line`` (an ``scd_fifo`` of 16
-lines of 648 bits) is read in the clock of its pointer and stays in flops,
-so the configuration raises the flow's memory limit
-(``SYNTH_MEMORY_MAX_BITS``) to its 10,368 bits.
+The read release queue of ``scd_datapath_tag_line`` keeps its lines in a
+register file behind the RAM wrapper (section 7.1), so the flow's memory
+limit (``SYNTH_MEMORY_MAX_BITS``) is back at 4,096 bits, the size above
+which the wrapper maps an array to macros. The runs above were made with
+the queue in flops and the limit at 10,368 bits. The register-file queue,
+the walk per discard outcome (section 7.1) and the registered discard
+start of the error unit have not been synthesized, so the cell counts and
+the worst paths of ``scd_datapath`` above are those of the flop queue.
 
 5 Bus Direction
 ===============
@@ -385,15 +391,59 @@ selects are registers, so the words reach DBI removal and the SECDED
 decode in parallel with the walk, and only ``rel_valid`` depends on the
 walk.
 
-The line queue is an ``scd_fifo`` with ``WRITE_ON_READY`` set, which writes
-the free entry at the write pointer in every clock in which the queue has
-room. A push only moves the pointer, so the late push decision drives no
-data enable. The queue holds 16 lines of 648 bits in flops, enough for the
-longest parity window (15 clocks) at one read per clock. A line that ends
-in phase 3 never takes the bypass, and because only a burst that starts in
-phase 0 ends there, that choice also follows from ``count_reg``. The check
-of the word after a completed line adds one term to two fault conditions of
-the walk and one register for the phase 3 case.
+The line queue holds 16 lines of 648 bits, enough for the longest parity
+window (15 clocks) at one read per clock. The lines are kept in a
+register file behind the RAM wrapper (``u_store``), which maps it to 15
+``fakeregfile_32x46`` macros side by side, and the two oldest lines are
+also kept in a head stage of two flop lines, selected by the low bit of
+the read pointer. The head is therefore read in the clock of its pointer,
+as from flops, and the release timing seen by the rest of the data path
+is that of a flop queue. The line at the write pointer is written in every
+clock in which the queue has room, into the head stage while fewer than
+two lines wait and into the register file otherwise. A push only moves the
+pointer, so the late push decision drives no data enable. A pop refills
+the freed stage line in the next clock with the line two places behind the
+old head, which the register file reads in the clock of the pop from an
+address of registers alone. When exactly two lines wait, that line is the
+one written in the clock of the pop, so it is also copied into
+``fill_line_reg`` and taken from there. The table below lists the
+registers of the queue.
+
+===================  ======  ================================================
+Register             Width   Contents
+===================  ======  ================================================
+``wr_ptr_reg``       4       Write pointer
+``rd_ptr_reg``       4       Read pointer, the head line
+``count_reg``        5       Lines waiting
+``stage0_reg``       648     Head stage line at an even pointer
+``stage1_reg``       648     Head stage line at an odd pointer
+``fill_line_reg``    648     Line written while exactly two lines wait
+``fill_reg``         1       A pop in the previous clock, refill the stage
+``fill_bypass_reg``  1       Refill from ``fill_line_reg``
+===================  ======  ================================================
+
+A line that ends in phase 3 never takes the bypass, and because only a
+burst that starts in phase 0 ends there, that choice also follows from
+``count_reg``. The check of the word after a completed line adds one term
+to two fault conditions of the walk and one register for the phase 3 case.
+
+The discard of the error unit (``rd_discard_since``) arrives late in the
+clock and is compared with the issue times of the head and next records.
+Rather than wait for those compares, the walk is built four times
+(``g_walk``), once for each outcome of the two compares, with the held
+discard marks of the records in each copy, and the compares only select
+the result. The discard rules are those of the single walk, and the path
+from the discard time passes a compare and a four-way select instead of
+the walk.
+
+The discard start itself leaves the error unit from a register
+(``discard_since_reg`` of ``scd_err_seq``). A discard is raised only while
+the recovery sequence is idle, where the start is the current time less
+PAR_WIN, so the register is loaded in every clock with the time of the
+next clock less the PAR_WIN of the next clock (``cfg_par_win_next`` of
+``scd_err_regs``, which includes a register write in this clock). The data
+path therefore sees the same start in the same clock as before, and the
+error checker asserts it at every discard.
 
 A line whose next CK holds a word does not take the bypass either,
 because its run has not ended. That CK also follows from ``count_reg``, so
@@ -514,8 +564,9 @@ Module                       Content
 ``scd_datapath_tag_issue``   Word-stage clock, read command capture, discard
                              rules and issue stage
 ``scd_datapath_tag_walk``    Window compares and the word walk over the four
-                             phases
-``scd_datapath_tag_line``    Line assembly and the 16-line release queue
+                             phases, one instance per discard outcome
+``scd_datapath_tag_line``    Line assembly and the 16-line release queue in a
+                             register file with a two-line head stage
 ``scd_datapath_tag_info``    Request information tables and the released line
                              lookups
 ===========================  ==================================================
