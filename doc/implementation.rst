@@ -880,14 +880,15 @@ and OpenSTA warns about each (STA-1111). Every arc of the slow libraries
 has its fast counterpart, so the extra arcs are not used and the fast
 corner is timed from the FF libraries throughout.
 
-8.4 Units Not Run
+8.4 Reduced Units
 -----------------
 
 The other units have more than 40,000 cells at full size and would be
 placed and routed at a reduced size with ``PNR_PARAMS``. The table below
 gives the parameters of the reduced runs and the cell counts that
-synthesis gave for them on an earlier tree. Only ``scd_train`` was
-placed.
+synthesis gave for them on an earlier tree. ``scd_bank`` passed at its
+reduced size, ``scd_train`` was placed and not routed, and the others have
+not been placed.
 
 ================  =====================================  =============
 Unit              ``PNR_PARAMS``                         Cells
@@ -909,6 +910,23 @@ the constraints. ``scd_datapath`` stays above 40,000 cells with 16 read and
 queue, 38,660 cells) and the read-modify-write line queue (20,063 cells)
 remain large, and it would also be run unit by unit. The reduced synthesis
 of ``scd_sched`` has not been run.
+
+``scd_bank`` passed ``make pnr PNR_TOP=scd_bank PNR_PARAMS="RANKS 1
+BANKS_PER_GROUP 2"`` with ``NUM_CORES=4``, on the tree before the
+registered maintenance copies of section 2, with every check of section
+8.2. The table below gives its figures, with the slack in ps.
+
+================  ======  =========  ===========  ========  ========  ========  ========  =======
+Unit              Cells   Area       Utilization  Setup WC  Hold WC   Setup BC  Hold BC   Flow
+                          (um2)                                                           time
+================  ======  =========  ===========  ========  ========  ========  ========  =======
+``scd_bank``      30,726  3,605.2    43.2 %       +17.5     +64.5     +548.2    +34.4     97 min
+================  ======  =========  ===========  ========  ========  ========  ========  =======
+
+Synthesis gave 28,612 cells at this size, and clock tree synthesis added
+337 hold buffers. Its die is 93.6 um square. Detailed routing took 76
+minutes at 9.3 GB, and its violations fell from 10,994 after the first
+iteration to none after the seventh.
 
 ``scd_train`` was run whole at ``RANKS 1`` (43,310 instances, 5,474 um2),
 with its core at 30 % utilization and a placement density of 0.50 in

@@ -231,11 +231,13 @@ the known issues).
 
 ### Layout
 
-`make pnr PNR_TOP=<unit>` has taken six units to a routed layout that
+`make pnr PNR_TOP=<unit>` has taken seven units to a routed layout that
 passes every check (every net routed, no DRC violation, setup and hold met
 at both corners with extracted parasitics, every output known after a
-reset from X of the routed netlist), each at full size. `scd_init` and
-`scd_regs` were laid out before the channel halt and the PDA wait.
+reset from X of the routed netlist), six at full size and `scd_bank` at
+one rank and two banks per group. `scd_init` and `scd_regs` were laid out
+before the channel halt and the PDA wait, and `scd_bank` before its
+registered maintenance copies.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Target |
 |---|---|---|---|---|---|---|---|---|
@@ -245,6 +247,7 @@ reset from X of the routed netlist), each at full size. `scd_init` and
 | scd_init | 3,790 | 0 | 450.0 | 45.6 % | +670.4 / +848.1 | +23.9 / +31.8 | 0 | `make pnr PNR_TOP=scd_init` |
 | scd_regs | 19,131 | 0 | 2,427.9 | 43.4 % | +486.4 / +832.4 | +79.0 / +45.8 | 0 | `make pnr PNR_TOP=scd_regs` |
 | scd_drift | 11,607 | 0 | 1,513.8 | 41.3 % | +266.3 / +652.2 | +74.9 / +37.8 | 0 | `make pnr PNR_TOP=scd_drift` |
+| scd_bank, reduced (`RANKS 1 BANKS_PER_GROUP 2`) | 30,726 | 0 | 3,605.2 | 43.2 % | +17.5 / +548.2 | +64.5 / +34.4 | 0 | `make pnr PNR_TOP=scd_bank PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2"` |
 
 The other units are layout misses, listed with their best figures in the
 following table. The whole design is not laid out.
@@ -255,7 +258,7 @@ following table. The whole design is not laid out.
 | scd_err | full | +93.2 ps setup and +49.8 ps hold after global routing; detailed routing stopped with 9,050 violations after its first iteration | 2 |
 | scd_arb_map | full, 20 % utilization for its 3,619 pins | +211.6 ps setup and +53.9 ps hold after global routing; detailed routing stopped at 60 % of its first iteration (2,645 violations) | 3 |
 | scd_train | reduced, `PNR_PARAMS="RANKS 1"`, 43,310 instances at 30 % utilization | 1,657 hold buffers after clock tree synthesis, +3.9 ps setup after global routing with no overflow; the first detailed route was stopped by the out-of-memory killer at 20 % of its first iteration (0 violations, 9.9 GB), the second stopped at 50 % of it (2,166 violations, 11.0 GB) to free memory | 2 |
-| scd_sched, scd_datapath, scd_axi_port, scd_bank | not placed | | 0 |
+| scd_sched, scd_datapath, scd_axi_port | not placed | | 0 |
 
 `doc/implementation.rst`, section 8, gives the details. The reset check
 from X (`syn/pnr_xreset.sh`) passes on the synthesized netlist of every
