@@ -45,9 +45,10 @@ run_one() {
     echo "NOBUILD $id $file:$line"
     return
   fi
+  # One failure kills the row, so the run stops at the testbench's first error
   TIMEFORMAT="$id run %R %U %S"
   local status=0
-  { time (cd "$copy" && timeout 600 obj/sim "${run_flags[@]}" +seed=1 >run.log 2>&1); } 2>>"$times" ||
+  { time (cd "$copy" && timeout 600 obj/sim "${run_flags[@]}" +seed=1 +first_error_fatal >run.log 2>&1); } 2>>"$times" ||
     status=$?
   # The wall-clock limit is no kill
   if [ "$status" -eq 124 ]; then

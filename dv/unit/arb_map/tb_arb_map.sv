@@ -132,6 +132,7 @@ module tb_arb_map;
   function automatic void fail(input string message);
     errors++;
     $display("ERROR @%0t: %s", $time, message);
+    if ($test$plusargs("first_error_fatal")) $fatal(1, "stopped at the first error");
     if (errors > 20) begin
       $display("TEST tb_arb_map FAIL: too many errors");
       $fatal(1);

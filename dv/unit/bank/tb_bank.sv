@@ -210,6 +210,7 @@ module tb_bank_env #(
   task automatic fail(input string msg);
     errors++;
     if (errors <= 20) $display("[%0d] BPG%0d ERROR cycle %0d: %s", $time, BPG, cyc, msg);
+    if ($test$plusargs("first_error_fatal")) $fatal(1, "stopped at the first error");
   endtask
 
   // Expected DRAM address of a command, from the slot bus rules

@@ -41,6 +41,7 @@ module tb_datapath;
   task automatic fail(string message);
     errors++;
     $display("ERROR cycle %0d: %s", cyc, message);
+    if ($test$plusargs("first_error_fatal")) $fatal(1, "stopped at the first error");
     if (errors > 20) begin
       $display("TEST tb_datapath FAIL: too many errors");
       $fatal(1, "too many errors");

@@ -75,6 +75,7 @@ module tb_ecc_log;
   task automatic fail(input string message);
     errors++;
     $display("ERROR @%0t: %s", $time, message);
+    if ($test$plusargs("first_error_fatal")) $fatal(1, "stopped at the first error");
     if (errors > 20) begin
       $display("TEST tb_ecc_log FAIL: too many errors");
       $fatal(1);

@@ -113,6 +113,7 @@ module tb_init;
   function automatic void fail(input string what);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cyc, what);
+    if ($test$plusargs("first_error_fatal")) $fatal(1, "stopped at the first error");
   endfunction
 
   initial begin

@@ -236,6 +236,7 @@ module sched_env #(
   task automatic fail(input string msg);
     errors++;
     if (errors <= 20) $display("[%s] ERROR cycle %0d: %s", NAME, cyc, msg);
+    if ($test$plusargs("first_error_fatal")) $fatal(1, "stopped at the first error");
   endtask
 
   // ==========================================================================

@@ -77,6 +77,7 @@ module tb_scrub;
   task automatic fail(input string message);
     errors++;
     $display("ERROR @%0t: %s", $time, message);
+    if ($test$plusargs("first_error_fatal")) $fatal(1, "stopped at the first error");
     if (errors > 20) begin
       $display("TEST tb_scrub FAIL: too many errors");
       $fatal(1);

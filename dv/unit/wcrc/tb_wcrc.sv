@@ -98,12 +98,14 @@ module tb_wcrc;
       if (errors <= 10)
         $display("ERROR %s: data %h mask_n %h on %0d crc %h, serial reference %h", name, beats,
                  pins_n, pins_on, crc, expected);
+      if ($test$plusargs("first_error_fatal")) $fatal(1, "stopped at the first error");
     end
     if (crc[5:0] !== printed_crc(word)) begin
       errors++;
       if (errors <= 10)
         $display("ERROR %s: data %h crc[5:0] %h, printed equations %h", name, beats, crc[5:0],
                  printed_crc(word));
+      if ($test$plusargs("first_error_fatal")) $fatal(1, "stopped at the first error");
     end
   endtask
 
