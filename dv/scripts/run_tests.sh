@@ -32,10 +32,30 @@ build_sim() {
   mkdir -p "$dir"
   vmake_for "$name"
   local TIMEFORMAT="$name build %R %U %S"
-  if ! { time verilator "${vflags[@]}" "${vmake[@]}" "${vcover[@]}" "$cover_vlt" "$@" -Mdir "$dir" -o sim \
-    >"$dir/build.log" 2>&1; } 2>>"$times"; then
+  if ! { time build_steps "$name" "$dir" "$@" >"$dir/build.log" 2>&1; } 2>>"$times"; then
     echo "FAIL $name (build error, see $dir/build.log)" >>"$results"
   fi
+}
+
+# The top-level testbench is built in three steps, so that its test
+# sequences can be moved into compile groups of their own at -O0 before make
+build_steps() {
+  local name=$1 dir=$2
+  shift 2
+  case $name in
+    top/*)
+      local flags=() flag
+      for flag in "${vflags[@]}"; do
+        if [ "$flag" = --binary ]; then flags+=(--main --exe); else flags+=("$flag"); fi
+      done
+      verilator "${flags[@]}" "${vcover[@]}" "$cover_vlt" "$@" -Mdir "$dir" -o sim &&
+        python3 dv/scripts/test_groups.py "$dir" Vscd_tb scd_tb 4 &&
+        make -C "$dir" -f Vscd_tb.mk -j 2 ${vmake[1]}
+      ;;
+    *)
+      verilator "${vflags[@]}" "${vmake[@]}" "${vcover[@]}" "$cover_vlt" "$@" -Mdir "$dir" -o sim
+      ;;
+  esac
 }
 
 # Run one test; the simulator's last line decides
@@ -55,7 +75,7 @@ run_sim() {
     echo "FAIL $name (exit $rc, see $log)" >>"$results"
   fi
 }
-export -f build_sim run_sim
+export -f build_sim build_steps run_sim
 export results times run_limit
 
 # Coverage data of every run, merged by make coverage
