@@ -95,12 +95,20 @@ builds=$build/logs/builds.txt
 jobs_list=$build/logs/jobs.txt
 : >"$builds"
 : >"$jobs_list"
+# The runs start with the long unit tests and the top-level list, so that
+# the last runs to finish are short ones
+long_units="scrub sched bank"
+unit_jobs=$build/logs/unit_jobs.txt
+: >"$unit_jobs"
 if [ "$scope" = all ] || [ "$scope" = unit ]; then
   for f in dv/unit/*/files.f; do
     unit=$(basename "$(dirname "$f")")
     dir=$build/unit/$unit
     echo "unit/$unit $dir -f $f --top-module tb_$unit" >>"$builds"
-    echo "unit/$unit $dir/sim $build/logs/unit_$unit.log +seed=1" >>"$jobs_list"
+    case " $long_units " in
+      *" $unit "*) echo "unit/$unit $dir/sim $build/logs/unit_$unit.log +seed=1" >>"$jobs_list" ;;
+      *) echo "unit/$unit $dir/sim $build/logs/unit_$unit.log +seed=1" >>"$unit_jobs" ;;
+    esac
   done
 fi
 if [ "$scope" = all ] || [ "$scope" = top ] || [ "$scope" = long ]; then
@@ -133,6 +141,8 @@ if [ "$scope" = all ] || [ "$scope" = top ] || [ "$scope" = long ]; then
     fi
   done
 fi
+
+cat "$unit_jobs" >>"$jobs_list"
 
 # Build everything in parallel, the slow top-level builds first. Each build
 # compiles with two jobs of its own, and as many builds run at once as there
