@@ -105,11 +105,13 @@ if [ "$scope" = all ] || [ "$scope" = unit ]; then
     unit=$(basename "$(dirname "$f")")
     dir=$build/unit/$unit
     echo "unit/$unit $dir -f $f --top-module tb_$unit" >>"$builds"
-    case " $long_units " in
-      *" $unit "*) echo "unit/$unit $dir/sim $build/logs/unit_$unit.log +seed=1" >>"$jobs_list" ;;
-      *) echo "unit/$unit $dir/sim $build/logs/unit_$unit.log +seed=1" >>"$unit_jobs" ;;
-    esac
+    echo "unit/$unit $dir/sim $build/logs/unit_$unit.log +seed=1" >>"$unit_jobs"
   done
+  for unit in $long_units; do
+    grep "^unit/$unit " "$unit_jobs" >>"$jobs_list"
+  done
+  grep -v -E "^unit/(${long_units// /|}) " "$unit_jobs" >"$unit_jobs.rest"
+  mv "$unit_jobs.rest" "$unit_jobs"
 fi
 if [ "$scope" = all ] || [ "$scope" = top ] || [ "$scope" = long ]; then
   # Runs in list order, which puts the longest first. Columns after the
