@@ -1519,7 +1519,9 @@ one-line fault in the RTL with its id, file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/run.sh`` applies each row to
 a copy of ``rtl/``, ``dv/`` and ``sw/``, never to the product, builds the
 row's unit testbench with the flags, coverage and optimization level of
-``make test``, and runs it with seed 1. Every compile group without the
+``make test``, and runs it with seed 1 and ``+first_error_fatal``, which
+makes every unit testbench stop with ``$fatal`` at its first error (tb_axi_port
+always does). Every compile group without the
 mutated module is then taken from the compiler cache that ``make test``
 filled. The first row of every unit is run ahead of the others, so that
 the later copies of a unit find the cache filled when ``make mutants`` runs
