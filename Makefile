@@ -11,15 +11,22 @@ export BUILD JOBS
 
 all: lint elab test
 
-# Verilator -Wall and slang on each shipped build, and every mutant and
-# formal test bug row still on its line
+# Verilator -Wall and slang on each shipped build, both builds at once, and
+# every mutant and formal test bug row still on its line
 lint:
-	@for b in $(BUILDS); do \
-	  echo "lint $$b: verilator"; \
-	  verilator --lint-only -Wall rtl/lint.vlt -f rtl/scd_$$b.f --top-module scd_top || exit 1; \
-	  echo "lint $$b: slang"; \
-	  slang -q -f rtl/scd_$$b.f --top scd_top || exit 1; \
-	done
+	@mkdir -p $(BUILD)/lint; pids=""; \
+	for b in $(BUILDS); do \
+	  ( echo "lint $$b: verilator" && \
+	    verilator --lint-only -Wall rtl/lint.vlt -f rtl/scd_$$b.f --top-module scd_top && \
+	    echo "lint $$b: slang" && \
+	    slang -q -f rtl/scd_$$b.f --top scd_top ) >$(BUILD)/lint/$$b.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	fail=0; set -- $$pids; \
+	for b in $(BUILDS); do \
+	  wait $$1 || fail=1; shift; cat $(BUILD)/lint/$$b.log; \
+	done; \
+	[ $$fail -eq 0 ] || exit 1
 	@echo "lint: mutant and formal test bug rows"
 	@for table in dv/mutants/mutants.tsv dv/formal/bugs.tsv; do \
 	  grep -v '^#' $$table | tail -n +2 | \
@@ -29,11 +36,19 @@ lint:
 	  done || exit 1; \
 	done
 
-# Yosys elaboration: no latch, loop, undriven or multiply driven net
+# Yosys elaboration of both builds at once: no latch, loop, undriven or
+# multiply driven net
 elab:
-	@for b in $(BUILDS); do \
-	  bash syn/elab.sh $$b || exit 1; \
-	done
+	@mkdir -p $(BUILD)/elab; pids=""; \
+	for b in $(BUILDS); do \
+	  bash syn/elab.sh $$b >$(BUILD)/elab/$$b.out 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	fail=0; set -- $$pids; \
+	for b in $(BUILDS); do \
+	  wait $$1 || fail=1; shift; cat $(BUILD)/elab/$$b.out; \
+	done; \
+	[ $$fail -eq 0 ] || exit 1
 
 test:
 	@bash dv/scripts/run_tests.sh all
