@@ -28,11 +28,21 @@ Every unit and top-level test build is made with ``--coverage-line`` and
 and of tb_bank, tb_scrub, tb_drift and tb_train is compiled at ``-O1``,
 because their runs are long enough to repay it, and that of the other unit
 testbenches at ``-O0``. The level is chosen per build by ``vmake_for`` in
-``dv/scripts/vflags.sh``. The Verilator runtime is compiled at ``-O1`` in
-every build, and the compiler cache lives in ``$BUILD/ccache``. The
-generated C++ of every build is compiled in eight groups
+``dv/scripts/vflags.sh``. The test sequences of the top-level testbench,
+about 57 MB of the 156 MB of generated C++ of the default build, are the
+exception. ``dv/scripts/test_groups.py`` moves them into four compile
+groups of their own at ``-O0`` between Verilator's pass and make, because
+they take about 0.1 percent of the run time (``train_accuracy`` sampled with
+perf). Each top-level build then took about 9.5 CPU-minutes, Verilator's
+pass included, against about 35 for each in the make test of the last CI
+run before (84 CPU-minutes of builds, about 14 of them unit builds). The
+Verilator runtime is compiled at ``-O1`` in every build, and the compiler
+cache lives in ``$BUILD/ccache``. The generated C++ of every build is
+compiled in eight groups
 (``--output-groups 8``), and as many builds run at once as ``make test`` has
-jobs.
+jobs. The runs start with the longest (tb_scrub, tb_sched, tb_bank and the
+training, soak and drift tests at the head of the top-level list), so that
+the last runs to finish are short ones.
 
 The continuous integration run (``.ci/run``) is ``make lint elab test
 coverage mutants formal``, which should finish within 60 minutes on two
