@@ -289,20 +289,22 @@ module scd_sched_order_rules #(
   logic [NW-1:0] retire_ok;
   logic [NW-1:0] fwd_waits;
   logic [TW-1:0] held_for;
-  logic          youngest;
 
   // A read inserted behind a write of its line that can forward waits for
-  // that forward, and the youngest such write stays until it is taken.
+  // that forward, and the youngest such write stays until it is taken. The
+  // younger writes are looked for only for a waiting read of a write that
+  // can forward, because the loop over every pair of entries was a sixth of
+  // the top-level run time.
   always_comb begin
+    logic youngest;
     fwd_waits = '0;
-    youngest  = 1'b0;
     for (int w = 0; w < NW; w++) begin
       for (int r = 0; r < NR; r++) begin
-        youngest = 1'b1;
-        for (int o = 0; o < NW; o++) if (rd_sources[r][o] && wr_prior[o][w]) youngest = 1'b0;
-        if (rd_live[r] && !rd_picked[r] && rd_sources[r][w] && youngest &&
-            (wr_whole[w] || wr_scrub[w] || ecc_on))
-          fwd_waits[w] = 1'b1;
+        if (rd_live[r] && !rd_picked[r] && rd_sources[r][w] && (wr_whole[w] || wr_scrub[w] || ecc_on)) begin
+          youngest = 1'b1;
+          for (int o = 0; o < NW; o++) if (rd_sources[r][o] && wr_prior[o][w]) youngest = 1'b0;
+          if (youngest) fwd_waits[w] = 1'b1;
+        end
       end
     end
   end
