@@ -135,10 +135,19 @@ pass in the default build, and `dev_halt_train` passes its GATE case and
 fails its VREF case; in the minimal build `dev_alert_stuck`, `dev_rd_fatal`
 and `random_mixed_2rank` pass and `dev_halt_train` fails in the same way.
 
-`bash .ci/run` on the tree before that change (CI=true, empty HOME, clean
-clone) passed in 69 min 41 s wall on the shared machine: `make test` 41
-min, `make coverage` 5 s, `make mutants` 19 min 24 s and `make formal` 6
-min 27 s.
+`bash .ci/run` on two cores (tree 72a1044, clean clone, CI=true, empty
+HOME, JOBS=2, `taskset -c 0,1` on two pinned cores of the shared 8-core
+machine with other work on the rest) passed in 76 min 37 s wall, against
+the 60 minutes aimed at. The targets took the times below.
+
+| Target | Wall | Result |
+|---|---|---|
+| `make lint` | 51 s | pass |
+| `make elab` | 49 s | pass |
+| `make test` | 43 min 10 s | 157 passed, `qos_weights` failing in both builds as listed |
+| `make coverage` | 3 s | 94.4 % lines, 98.2 % branches, 69 of 69 cover points |
+| `make mutants` | 26 min 21 s | 90 killed, 10 proved equivalent |
+| `make formal` | 5 min 22 s | six tasks pass |
 
 ### Proofs
 
@@ -297,7 +306,7 @@ and weaknesses of this release are:
 | STATUS at the restart after INIT_START in the VREF step (`dev_halt_train`) | failing test | TRAIN_BUSY or TRAIN_DONE not clear as the restart initializes, cause not found |
 | Unit synthesis with 30 % port budgets (`scd_sched`, `scd_bank`, `scd_datapath`) | target miss | paths from input ports miss by 44 to 102 ps alone and close in the whole design |
 | Layout of `scd_dfi`, `scd_err`, `scd_arb_map`, `scd_train` and the units not placed | layout miss | see Layout |
-| CI on two cores within 60 minutes | miss | about 240 CPU-minutes |
+| CI on two cores within 60 minutes (`bash .ci/run`) | miss | 76 min 37 s on two pinned cores |
 | SCH0.AGE_CAP 64 | weakness | 34.9 % of the bus on random traffic |
 | Halt of the whole channel for one failing rank | weakness | the memory content of both ranks is lost |
 
