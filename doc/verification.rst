@@ -54,8 +54,10 @@ builds and rows at once. The table below lists the results. The whole run
 then took 49 minutes wall and about 205 CPU-minutes on a shared 8-core
 machine (``make test`` 26.8 minutes, ``make mutants`` 14.0, ``make formal``
 6.1), so two cores need at least 103 minutes and the 60-minute aim is
-missed. A run limited to two cores has not been made, and
-``dv/known_issues.txt`` (``check:ci_time``) gives the parts.
+missed. After the test sequences went to ``-O0`` and the mutant runs
+came to stop at their first error, ``bash .ci/run`` on two pinned cores
+(JOBS=2) passed in 76 min 37 s, still a miss, and ``dv/known_issues.txt``
+(``check:ci_time``) gives the parts.
 
 ==============================  ===============  ==================  ==================
 Part                            Measured on      Before              After
