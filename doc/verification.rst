@@ -28,11 +28,21 @@ Every unit and top-level test build is made with ``--coverage-line`` and
 and of tb_bank, tb_scrub, tb_drift and tb_train is compiled at ``-O1``,
 because their runs are long enough to repay it, and that of the other unit
 testbenches at ``-O0``. The level is chosen per build by ``vmake_for`` in
-``dv/scripts/vflags.sh``. The Verilator runtime is compiled at ``-O1`` in
-every build, and the compiler cache lives in ``$BUILD/ccache``. The
-generated C++ of every build is compiled in eight groups
+``dv/scripts/vflags.sh``. The test sequences of the top-level testbench,
+about 57 MB of the 156 MB of generated C++ of the default build, are the
+exception. ``dv/scripts/test_groups.py`` moves them into four compile
+groups of their own at ``-O0`` between Verilator's pass and make, because
+they take about 0.1 percent of the run time (``train_accuracy`` sampled with
+perf). Each top-level build then took about 9.5 CPU-minutes, Verilator's
+pass included, against about 35 for each in the make test of the last CI
+run before (84 CPU-minutes of builds, about 14 of them unit builds). The
+Verilator runtime is compiled at ``-O1`` in every build, and the compiler
+cache lives in ``$BUILD/ccache``. The generated C++ of every build is
+compiled in eight groups
 (``--output-groups 8``), and as many builds run at once as ``make test`` has
-jobs.
+jobs. The runs start with the longest (tb_scrub, tb_sched, tb_bank and the
+training, soak and drift tests at the head of the top-level list), so that
+the last runs to finish are short ones.
 
 The continuous integration run (``.ci/run``) is ``make lint elab test
 coverage mutants formal``, which should finish within 60 minutes on two
@@ -44,8 +54,10 @@ builds and rows at once. The table below lists the results. The whole run
 then took 49 minutes wall and about 205 CPU-minutes on a shared 8-core
 machine (``make test`` 26.8 minutes, ``make mutants`` 14.0, ``make formal``
 6.1), so two cores need at least 103 minutes and the 60-minute aim is
-missed. A run limited to two cores has not been made, and
-``dv/known_issues.txt`` (``check:ci_time``) gives the parts.
+missed. After the test sequences went to ``-O0`` and the mutant runs
+came to stop at their first error, ``bash .ci/run`` on two pinned cores
+(JOBS=2) passed in 76 min 37 s, still a miss, and ``dv/known_issues.txt``
+(``check:ci_time``) gives the parts.
 
 ==============================  ===============  ==================  ==================
 Part                            Measured on      Before              After
@@ -1526,7 +1538,9 @@ one-line fault in the RTL with its id, file, line, old text, new text and
 the unit test that must catch it. ``dv/mutants/run.sh`` applies each row to
 a copy of ``rtl/``, ``dv/`` and ``sw/``, never to the product, builds the
 row's unit testbench with the flags, coverage and optimization level of
-``make test``, and runs it with seed 1. Every compile group without the
+``make test``, and runs it with seed 1 and ``+first_error_fatal``, which
+makes every unit testbench stop with ``$fatal`` at its first error (tb_axi_port
+always does). Every compile group without the
 mutated module is then taken from the compiler cache that ``make test``
 filled. The first row of every unit is run ahead of the others, so that
 the later copies of a unit find the cache filled when ``make mutants`` runs
