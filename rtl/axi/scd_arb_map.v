@@ -3,7 +3,10 @@
 // ============================================================================
 `include "scd_defs.vh"
 
-module scd_arb_map (
+module scd_arb_map #(
+    parameter RD_ENTRIES = 64,
+    parameter HELD_W     = $clog2(RD_ENTRIES + 1)
+) (
     input  wire                                   clk,
     input  wire                                   rst_n,
     input  wire [             `SCD_CFG_MAP_W-1:0] cfg_map,
@@ -29,6 +32,7 @@ module scd_arb_map (
     input  wire                                   rd_free_ge1,
     input  wire                                   rd_free_ge2,
     input  wire [                 `SCD_IDX_W-1:0] rd_free_idx,
+    input  wire [          `SCD_PORTS*HELD_W-1:0] rd_held,
     input  wire                                   wr_free_ge1,
     input  wire                                   wr_free_ge2,
     input  wire [                 `SCD_IDX_W-1:0] wr_free_idx,
@@ -85,6 +89,61 @@ module scd_arb_map (
   assign wr_room = wr_free_ge2 | (wr_free_ge1 & ~(ins_valid_reg & ins_write_reg));
 
   // ==========================================================================
+  // Read queue quota
+  // ==========================================================================
+  // A port whose read queue entries reach its weighted part of the queue is
+  // held back while another port under its own part has a read waiting.
+  // The part is RD_ENTRIES x weight / sum, the sum taken over the ports that
+  // hold entries or wait, and the test is made by multiplication. Held
+  // counts, sum and test are registered, so the test lags by two clocks.
+  localparam SUM_W = WEIGHT_W + $clog2(PORTS);
+  localparam ENTRY_SHIFT = $clog2(RD_ENTRIES);
+  localparam SHARE_W = HELD_W + SUM_W;
+
+  wire [         PORTS-1:0] rd_waiting;
+  wire [   PORTS*SUM_W-1:0] weight_eff;
+  reg  [         SUM_W-1:0] share_sum_next;
+  reg  [         SUM_W-1:0] share_sum_reg;
+  reg  [         PORTS-1:0] over_reg;
+  wire [         PORTS-1:0] quota_hold;
+  integer                   quota_port;
+
+  genvar share_port;
+  generate
+    for (share_port = 0; share_port < PORTS; share_port = share_port + 1) begin : g_share
+      localparam [PORTS-1:0] SELF = 1 << share_port;
+      wire [WEIGHT_W-1:0] raw = cfg_arb[WEIGHT_W*share_port+:WEIGHT_W];
+      wire [SHARE_W-1:0] used = rd_held[HELD_W*share_port+:HELD_W] * share_sum_reg;
+      wire [SHARE_W-1:0] part = {{(SHARE_W - SUM_W - ENTRY_SHIFT) {1'b0}},
+                                 weight_eff[SUM_W*share_port+:SUM_W], {ENTRY_SHIFT{1'b0}}};
+
+      assign rd_waiting[share_port] = s_line_valid[share_port] & ~s_line_write[share_port];
+      assign weight_eff[SUM_W*share_port+:SUM_W] = (raw == {WEIGHT_W{1'b0}}) ?
+          {{(SUM_W - 1) {1'b0}}, 1'b1} : {{(SUM_W - WEIGHT_W) {1'b0}}, raw};
+      assign quota_hold[share_port] = over_reg[share_port] &
+          |(rd_waiting & ~over_reg & ~SELF);
+
+      always @(posedge clk) begin
+        if (!rst_n) over_reg[share_port] <= 1'b0;
+        else over_reg[share_port] <= (used >= part);
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    share_sum_next = {SUM_W{1'b0}};
+    for (quota_port = 0; quota_port < PORTS; quota_port = quota_port + 1) begin
+      if (rd_waiting[quota_port] || (rd_held[HELD_W*quota_port+:HELD_W] != {HELD_W{1'b0}}))
+        share_sum_next = share_sum_next + weight_eff[SUM_W*quota_port+:SUM_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) share_sum_reg <= {SUM_W{1'b0}};
+    else share_sum_reg <= share_sum_next;
+  end
+
+  // ==========================================================================
   // Request vectors
   // ==========================================================================
   wire [              QOS_W-1:0] urgent_qos;
@@ -103,7 +162,8 @@ module scd_arb_map (
   generate
     for (port = 0; port < PORTS; port = port + 1) begin : g_port
       assign request[port] = init_done & s_line_valid[port] &
-                             (s_line_write[port] ? wr_room : rd_room);
+                             (s_line_write[port] ? wr_room :
+                              (rd_room & (urgent[port] | ~quota_hold[port])));
       assign urgent[port] = s_line_qos[QOS_W*port+:QOS_W] >= urgent_qos;
       assign req_write[port] = s_line_write[port];
       assign req_full[port] = s_line_write[port] &

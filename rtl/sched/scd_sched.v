@@ -7,12 +7,14 @@ module scd_sched #(
     parameter RANKS           = 2,
     parameter BANKS_PER_GROUP = 4,
     parameter RD_ENTRIES      = 64,
-    parameter WR_ENTRIES      = 48
+    parameter WR_ENTRIES      = 48,
+    parameter RD_HELD_W       = $clog2(RD_ENTRIES + 1)
 ) (
     input wire clk,
     input wire rst_n,
 
     input wire [`SCD_CFG_SCH_W-1:0] cfg_sched,
+    input wire [`SCD_PORTS*`SCD_ARB_WEIGHT_W-1:0] cfg_weight,
     /* verilator lint_off UNUSEDSIGNAL */  // only the ECC enable is used
     input wire [`SCD_FEAT_W-1:0] cfg_feat,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,9 +27,7 @@ module scd_sched #(
     input  wire [      `SCD_BA_W-1:0] s_ins_ba,
     input  wire [     `SCD_ROW_W-1:0] s_ins_row,
     input  wire [     `SCD_COL_W-1:0] s_ins_col,
-    /* verilator lint_off UNUSEDSIGNAL */  // the port lives in the data path information slot
     input  wire [`SCD_REQ_PORT_W-1:0] s_ins_port,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       s_ins_urgent,
     input  wire                       s_ins_full,
     input  wire                       s_ins_scrub,
@@ -37,6 +37,7 @@ module scd_sched #(
     output wire                       wr_free_ge1,
     output wire                       wr_free_ge2,
     output wire [     `SCD_IDX_W-1:0] wr_free_idx,
+    output wire [`SCD_PORTS*RD_HELD_W-1:0] rd_held,
 
     // rank holds and bank state
     input wire [                                            RANKS-1:0] rank_hold,
@@ -262,11 +263,13 @@ module scd_sched #(
       .BANK_W         (BANK_W),
       .COUNT_W        (WR_COUNT_W),
       .MERGE_W        (MERGE_W),
-      .RETRY_W        (RETRY_W)
+      .RETRY_W        (RETRY_W),
+      .RD_HELD_W      (RD_HELD_W)
   ) u_queues (
       .clk               (clk),
       .rst_n             (rst_n),
       .age_cap           (cfg_age_cap),
+      .weight            (cfg_weight),
       .retain            (cfg_retain),
       .crc_window        (cfg_crc_window),
       .retry_limit       (cfg_retry),
@@ -279,6 +282,7 @@ module scd_sched #(
       .s_ins_row         (s_ins_row),
       .s_ins_col         (s_ins_col),
       .s_ins_urgent      (s_ins_urgent),
+      .s_ins_port        (s_ins_port),
       .s_ins_full        (s_ins_full),
       .s_ins_scrub       (s_ins_scrub),
       .rd_free_ge1       (rd_free_ge1),
@@ -289,6 +293,7 @@ module scd_sched #(
       .wr_free_idx       (wr_free_idx),
       .ins_bank          (ins_bank),
       .bypass            (bypass),
+      .rd_held           (rd_held),
       .bank_open         (bank_open),
       .bank_row          (bank_row),
       .bank_clear        (bank_clear),

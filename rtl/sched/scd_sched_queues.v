@@ -12,13 +12,15 @@ module scd_sched_queues #(
     parameter BANK_W          = $clog2(BANKS),
     parameter COUNT_W         = $clog2(WR_ENTRIES + 1),
     parameter MERGE_W         = 3,
-    parameter RETRY_W         = 4
+    parameter RETRY_W         = 4,
+    parameter RD_HELD_W       = $clog2(RD_ENTRIES + 1)
 ) (
     input wire clk,
     input wire rst_n,
 
     // settings
     input wire [       15:0] age_cap,
+    input wire [`SCD_PORTS*`SCD_ARB_WEIGHT_W-1:0] weight,
     input wire [        7:0] retain,
     input wire [        7:0] crc_window,
     input wire [RETRY_W-1:0] retry_limit,
@@ -33,6 +35,7 @@ module scd_sched_queues #(
     input  wire [`SCD_ROW_W-1:0] s_ins_row,
     input  wire [`SCD_COL_W-1:0] s_ins_col,
     input  wire                  s_ins_urgent,
+    input  wire [`SCD_REQ_PORT_W-1:0] s_ins_port,
     input  wire                  s_ins_full,
     input  wire                  s_ins_scrub,
     output wire                  rd_free_ge1,
@@ -43,6 +46,7 @@ module scd_sched_queues #(
     output wire [`SCD_IDX_W-1:0] wr_free_idx,
     output wire [    BANK_W-1:0] ins_bank,
     output wire                  bypass,
+    output wire [`SCD_PORTS*RD_HELD_W-1:0] rd_held,
 
     // bank state and permissions
     input wire [           BANKS-1:0] bank_open,
@@ -253,7 +257,9 @@ module scd_sched_queues #(
       .WR_ENTRIES     (WR_ENTRIES),
       .BANKS          (BANKS),
       .BANK_W         (BANK_W),
-      .RETRY_W        (RETRY_W)
+      .RETRY_W        (RETRY_W),
+      .PORTS          (`SCD_PORTS),
+      .HELD_W         (RD_HELD_W)
   ) u_rdq (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -266,6 +272,7 @@ module scd_sched_queues #(
       .ins_row         (s_ins_row),
       .ins_col         (s_ins_col),
       .ins_urgent      (s_ins_urgent),
+      .ins_port        (s_ins_port),
       .ins_hit         (ins_hit),
       .ins_has_src     (wq_match_any),
       .ins_src         (wq_match_index),
@@ -282,6 +289,7 @@ module scd_sched_queues #(
       .cas_enable      (read_enable),
       .queue_preferred (~write_mode),
       .age_cap         (age_cap),
+      .weight          (weight),
       .cas_shown       (cas_valid & ~cas_queue & ~cas_refused),
       .cas_shown_index (cas_index),
       .fwd_shown       (fwd_valid),
@@ -338,6 +346,7 @@ module scd_sched_queues #(
       .late_any        (rq_late_any),
       .live_any        (rq_live_any),
       .rank_pending    (rq_rank_pending),
+      .held            (rd_held),
       .undelivered     (rd_undelivered),
       .free_ge1        (rd_free_ge1),
       .free_ge2        (rd_free_ge2),

@@ -10,7 +10,9 @@ module scd_sched_rdq #(
     parameter WR_ENTRIES      = 48,
     parameter BANKS           = RANKS * `SCD_BANK_GROUPS * BANKS_PER_GROUP,
     parameter BANK_W          = $clog2(BANKS),
-    parameter RETRY_W         = 4
+    parameter RETRY_W         = 4,
+    parameter PORTS           = `SCD_PORTS,
+    parameter HELD_W          = $clog2(ENTRIES + 1)
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,6 +27,7 @@ module scd_sched_rdq #(
     input  wire [`SCD_ROW_W-1:0] ins_row,
     input  wire [`SCD_COL_W-1:0] ins_col,
     input  wire                  ins_urgent,
+    input  wire [`SCD_REQ_PORT_W-1:0] ins_port,
     input  wire                  ins_hit,
     input  wire                  ins_has_src,
     input  wire [`SCD_IDX_W-1:0] ins_src,
@@ -45,6 +48,7 @@ module scd_sched_rdq #(
     input wire             cas_enable,
     input wire             queue_preferred,
     input wire [     15:0] age_cap,
+    input wire [PORTS*`SCD_ARB_WEIGHT_W-1:0] weight,
 
     // candidates in flight
     input wire                  cas_shown,
@@ -122,7 +126,8 @@ module scd_sched_rdq #(
     output wire [   ENTRIES-1:0] undelivered,
     output reg                   free_ge1,
     output reg                   free_ge2,
-    output reg  [`SCD_IDX_W-1:0] free_index
+    output reg  [`SCD_IDX_W-1:0] free_index,
+    output wire [PORTS*HELD_W-1:0] held
 );
 
   // ==========================================================================
@@ -177,13 +182,20 @@ module scd_sched_rdq #(
   wire [           ENTRIES-1:0] free_next;
   wire [           ENTRIES-1:0] forwarded;
   wire [           ENTRIES-1:0] report;
+  wire [           ENTRIES-1:0] freeing;
+  wire [           ENTRIES-1:0] issuing;
+  wire [           ENTRIES-1:0] prefer;
+  wire [     ENTRIES*PORTS-1:0] port_hot;
+  wire [             PORTS-1:0] prefer_port;
 
   genvar gi;
+  genvar gp;
   generate
     for (gi = 0; gi < ENTRIES; gi = gi + 1) begin : g_entry
       localparam [`SCD_IDX_W-1:0] ENTRY_ID = gi;
 
       reg [1:0] state_reg;
+      reg [`SCD_REQ_PORT_W-1:0] port_reg;
       reg rank_reg;
       reg [`SCD_BG_W-1:0] bg_reg;
       reg [`SCD_BA_W-1:0] ba_reg;
@@ -253,6 +265,13 @@ module scd_sched_rdq #(
       assign forwarded[gi] = forwarded_reg;
       assign failed[gi] = failed_reg;
       assign report[gi] = report_reg;
+      assign freeing[gi] = (state_reg == ST_ISSUED) & done;
+      assign issuing[gi] = (state_reg == ST_PEND) & cas_issued;
+      assign prefer[gi] = |(port_hot[gi*PORTS+:PORTS] & prefer_port);
+
+      for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_port
+        assign port_hot[gi*PORTS+gp] = (port_reg == gp);
+      end
 
       assign bank_flat[gi*BANK_W+:BANK_W] = bank;
       assign rank_flat[gi] = rank_reg;
@@ -266,10 +285,12 @@ module scd_sched_rdq #(
       always @(posedge clk) begin
         if (!rst_n) begin
           state_reg   <= ST_FREE;
+          port_reg    <= {`SCD_REQ_PORT_W{1'b0}};
           urgent_reg  <= 1'b0;
           has_src_reg <= 1'b0;
         end else if (alloc) begin
           state_reg   <= ST_PEND;
+          port_reg    <= ins_port;
           urgent_reg  <= ins_urgent;
           has_src_reg <= ins_has_src;
         end else begin
@@ -377,16 +398,15 @@ module scd_sched_rdq #(
   wire [        1:0] fwd_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  scd_sched_queue_pick #(
+  scd_sched_rdq_pick #(
       .ENTRIES(ENTRIES)
   ) u_pick (
       .late           (late),
       .urgent         (urgent),
+      .prefer         (prefer),
       .queue_preferred(queue_preferred),
       .older          (older),
       .cas_req        (cas_req),
-      .cas_level2     (urgent),
-      .cas_level1     ({ENTRIES{1'b1}}),
       .cas_grant      (cas_grant),
       .cas_found      (cas_found),
       .cas_level      (cas_level),
@@ -447,6 +467,41 @@ module scd_sched_rdq #(
       fwd_src  = fwd_src | ({`SCD_IDX_W{fwd_grant[k]}} & src_flat[k*`SCD_IDX_W+:`SCD_IDX_W]);
     end
   end
+
+  // ==========================================================================
+  // Port shares
+  // ==========================================================================
+  reg [PORTS-1:0] alloc_port;
+  reg [PORTS-1:0] free_port;
+  reg [PORTS-1:0] issue_port;
+  integer q;
+
+  always @* begin
+    for (q = 0; q < PORTS; q = q + 1) begin
+      alloc_port[q] = ins_valid & (ins_port == q[`SCD_REQ_PORT_W-1:0]);
+      free_port[q]  = 1'b0;
+      issue_port[q] = 1'b0;
+    end
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      free_port  = free_port | ({PORTS{freeing[k]}} & port_hot[k*PORTS+:PORTS]);
+      issue_port = issue_port | ({PORTS{issuing[k]}} & port_hot[k*PORTS+:PORTS]);
+    end
+  end
+
+  scd_sched_share #(
+      .PORTS   (PORTS),
+      .WEIGHT_W(`SCD_ARB_WEIGHT_W),
+      .HELD_W  (HELD_W)
+  ) u_share (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .weight    (weight),
+      .alloc_port(alloc_port),
+      .free_port (free_port),
+      .issue_port(issue_port),
+      .held      (held),
+      .prefer_reg(prefer_port)
+  );
 
   // ==========================================================================
   // Bank summaries

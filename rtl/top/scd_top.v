@@ -306,6 +306,7 @@ module scd_top #(
   wire                                    rd_free_ge1;
   wire                                    rd_free_ge2;
   wire [`SCD_IDX_W-1:0]                   rd_free_idx;
+  wire [`SCD_PORTS*$clog2(RD_ENTRIES + 1)-1:0] rd_held;
   wire                                    wr_free_ge1;
   wire                                    wr_free_ge2;
   wire [`SCD_IDX_W-1:0]                   wr_free_idx;
@@ -865,7 +866,9 @@ module scd_top #(
   // while halted, to be ended by the flush.
   assign traffic_ok = init_done & (train_done | halted) & ~apply_hold & ~err_close;
 
-  scd_arb_map u_arb_map (
+  scd_arb_map #(
+      .RD_ENTRIES(RD_ENTRIES)
+  ) u_arb_map (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg_map      (cfg_map),
@@ -886,6 +889,7 @@ module scd_top #(
       .rd_free_ge1  (rd_free_ge1),
       .rd_free_ge2  (rd_free_ge2),
       .rd_free_idx  (rd_free_idx),
+      .rd_held      (rd_held),
       .wr_free_ge1  (wr_free_ge1),
       .wr_free_ge2  (wr_free_ge2),
       .wr_free_idx  (wr_free_idx),
@@ -926,6 +930,7 @@ module scd_top #(
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg_sched     (cfg_sched),
+      .cfg_weight    (cfg_arb[`SCD_PORTS*`SCD_ARB_WEIGHT_W-1:0]),
       .cfg_feat      (cfg_feat),
       .s_ins_valid   (ins_valid),
       .s_ins_write   (ins_write),
@@ -941,6 +946,7 @@ module scd_top #(
       .rd_free_ge1   (rd_free_ge1),
       .rd_free_ge2   (rd_free_ge2),
       .rd_free_idx   (rd_free_idx),
+      .rd_held       (rd_held),
       .wr_free_ge1   (wr_free_ge1),
       .wr_free_ge2   (wr_free_ge2),
       .wr_free_idx   (wr_free_idx),

@@ -1,0 +1,112 @@
+// ============================================================================
+// scd_sched_rdq_pick.v : read queue pickers with the port preference
+// ============================================================================
+`include "scd_defs.vh"
+
+module scd_sched_rdq_pick #(
+    parameter ENTRIES = 64
+) (
+    input wire [        ENTRIES-1:0] late,
+    input wire [        ENTRIES-1:0] urgent,
+    input wire [        ENTRIES-1:0] prefer,
+    input wire                       queue_preferred,
+    input wire [ENTRIES*ENTRIES-1:0] older,
+
+    // column
+    input  wire [   ENTRIES-1:0] cas_req,
+    output wire [   ENTRIES-1:0] cas_grant,
+    output wire                  cas_found,
+    output wire [           1:0] cas_level,
+    output wire [`SCD_IDX_W-1:0] cas_index,
+
+    // activate
+    input  wire [ENTRIES-1:0] act_req,
+    output wire [ENTRIES-1:0] act_grant,
+    output wire               act_found,
+
+    // precharge
+    input  wire [ENTRIES-1:0] pre_req,
+    output wire [ENTRIES-1:0] pre_grant,
+    output wire               pre_found,
+    output wire [        1:0] pre_level
+);
+
+  // ==========================================================================
+  // Pick order
+  // ==========================================================================
+  // Row i of ahead holds the entries that win over entry i at its level.
+  // A late entry keeps plain age order, so the preference never delays a
+  // line past its age bound. Any other entry is beaten by every older entry
+  // of its own preference class and by every entry of the preferred port
+  // when it is not of that port itself. The matrix depends on registers
+  // only and stays off the request path of the picks.
+  wire [ENTRIES*ENTRIES-1:0] ahead;
+
+  genvar gi;
+  genvar gj;
+  generate
+    for (gi = 0; gi < ENTRIES; gi = gi + 1) begin : g_row
+      wire older_wins = ~prefer[gi] | late[gi];
+      wire younger_wins = ~prefer[gi] & ~late[gi];
+      for (gj = 0; gj < ENTRIES; gj = gj + 1) begin : g_col
+        assign ahead[gi*ENTRIES+gj] = older[gi*ENTRIES+gj] ? (prefer[gj] | older_wins) :
+            (prefer[gj] & younger_wins);
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Pickers
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */  // fields come from the grant vectors
+  wire [`SCD_IDX_W-1:0] act_index;
+  wire [`SCD_IDX_W-1:0] pre_index;
+  wire [           1:0] act_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  scd_sched_pick #(
+      .ENTRIES (ENTRIES),
+      .YOUNGEST(0)
+  ) u_cas_pick (
+      .request(cas_req),
+      .level3 (late),
+      .level2 (urgent),
+      .level1 ({ENTRIES{1'b1}}),
+      .older  (ahead),
+      .grant  (cas_grant),
+      .found  (cas_found),
+      .level  (cas_level),
+      .index  (cas_index)
+  );
+
+  scd_sched_pick #(
+      .ENTRIES (ENTRIES),
+      .YOUNGEST(0)
+  ) u_act_pick (
+      .request(act_req),
+      .level3 (late),
+      .level2 (urgent),
+      .level1 ({ENTRIES{queue_preferred}}),
+      .older  (ahead),
+      .grant  (act_grant),
+      .found  (act_found),
+      .level  (act_level),
+      .index  (act_index)
+  );
+
+  scd_sched_pick #(
+      .ENTRIES (ENTRIES),
+      .YOUNGEST(0)
+  ) u_pre_pick (
+      .request(pre_req),
+      .level3 (late),
+      .level2 (urgent),
+      .level1 ({ENTRIES{queue_preferred}}),
+      .older  (ahead),
+      .grant  (pre_grant),
+      .found  (pre_found),
+      .level  (pre_level),
+      .index  (pre_index)
+  );
+
+endmodule
