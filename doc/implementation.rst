@@ -1078,7 +1078,12 @@ Module                     Content
 ``scd_sched_wrq_sum``      Write queue status, watermark count, failed merge
                            reads and free entry
 ``scd_sched_queue_banks``  Hit, miss and late bank summaries of one queue
-``scd_sched_queue_pick``   Column, activate and precharge pickers of a queue
+``scd_sched_queue_pick``   Column, activate and precharge pickers of the
+                           write queue
+``scd_sched_rdq_pick``     Column, activate and precharge pickers of the read
+                           queue, with the port preference
+``scd_sched_share``        Read entries held per port, service credits and
+                           preferred port
 ``scd_sched_pick``         Four-level oldest or youngest picker
 ``scd_sched_age``          Age matrix and late counts of a queue
 ``scd_sched_first``        Lowest set bit, any and two-or-more
@@ -1087,6 +1092,22 @@ Module                     Content
 =========================  ====================================================
 
 Every file of the scheduler is below 600 lines.
+
+The port shares of the interface specification, section 6.3, are kept in
+``u_rdq``. Each read entry holds its port, and ``u_share``
+(``scd_sched_share``) counts the entries per port from the allocations and
+releases and keeps the credits from the column reads issued, each event
+registered before it is counted. The entry counts leave ``scd_sched`` as
+``rd_held`` for the quota of ``scd_arb_map``, which registers the weight sum
+and the quota test, so the quota acts three clocks after an allocation.
+
+The preferred port is a register. The read pickers of
+``scd_sched_rdq_pick`` take the age matrix of ``scd_sched_age`` through
+one multiplexer per pair of entries, which puts the entries of the preferred
+port ahead of the others unless the row entry is late. The port of each entry,
+the preference and the late marks are registers, so the changed matrix is
+ready before the requests of the pick and adds no logic between them and
+the grant. Its area has not been measured by synthesis.
 
 10 Drift Traffic Hold
 =====================

@@ -466,30 +466,56 @@ as a younger write             parity replay returns the data from before
 =============================  ============================================
 
 Lines of different ports are granted by weighted round robin with the
-weights of ARB0. A request whose AxQOS is at or above ARB1.URGENT_QOS is
-granted ahead of the weights and is scheduled above non-urgent requests of
-its kind, but never above a request that has waited past SCH0.AGE_CAP.
+weights of ARB0, where a weight of 0 counts as 1. A request whose AxQOS is
+at or above ARB1.URGENT_QOS is granted ahead of the weights and is
+scheduled above non-urgent requests of its kind, but never above a request
+that has waited past SCH0.AGE_CAP.
 
-The weights divide the grants among the ports that have a line waiting, and
-a port that has no line waiting when a grant is made loses the rest of its
-turn. Ports therefore share the line rate by their weights only while each
-of them keeps a line waiting at the arbiter. For reads, a port's lines in
-flight must cover its weighted part of the 64 read queue entries as well as
-its lines on their way back. With single-line reads the 32 bursts of a port
-fall short of this at a large weight (weight 8 of the weights 1, 2, 4 and 8
-needs about 34 entries), and such ports get nearly equal shares. With bursts
-of 8 lines a port can keep up to 64 lines in flight, one per reorder buffer
-slot, which covers these weights.
+The weights divide the grants only while every port keeps a line waiting at
+the arbiter, and a port with single-line reads seldom does. The weights
+therefore act on reads twice more, at the read queue and at the read pick,
+so that the ports share the data bus by their weights also when the
+arbiter is not saturated.
+
+The read queue is shared by quota. Let ``W`` be the sum of the weights of
+the ports that hold read queue entries or have a read waiting. A port that
+holds at least ``64 x weight / W`` entries is not granted a non-urgent read
+while another port below its own quota has a read waiting. The quota keeps
+the reads of a light port few enough to be served before they become late.
+
+The read pick prefers one port. Each port has a service credit. Every read
+issued from the read queue adds its weight to the credit of every port that
+holds read queue entries, and it charges the sum of those weights to the
+credit of its own port, so a credit counts how far the port is behind its
+weighted share. A credit is held within 32 times that sum of weights, so a
+port that was held back catches up by at most 32 lines. The preferred port is the port with the largest credit among those that hold
+entries, the lower port number on a tie. The read picks rank their
+candidates as the table below shows. The rank applies to the column,
+activate and precharge picks of the read queue alike, and the choice
+between the queues and the bus direction are not changed by it.
+
+====  ==========================  ==========================================
+Rank  Candidates                  Order within the rank
+====  ==========================  ==========================================
+1     late reads                  oldest first
+2     urgent reads                preferred port first, then oldest first
+3     other reads                 preferred port first, then oldest first
+====  ==========================  ==========================================
+
+Late reads keep their age order, so the preference never makes a read wait
+past its age bound, and the same-line rules above are not affected by it.
+The preference and the quota trail the queue by up to three clocks.
 
 6.4 Scheduling
 --------------
 
-The scheduler issues first-ready, oldest-first, with an open-page policy. A
-bank with no pending row hit is precharged after SCH1.PAGE_TO clocks, and a
-column command carries auto-precharge when no queued request hits its row
-and another queued request waits for that bank. Writes are drained in groups
-between the SCH0.WR_HI and SCH0.WR_LO watermarks, and also when no read is
-ready.
+The scheduler issues first-ready, oldest-first, with an open-page policy,
+and among reads of equal standing it takes the preferred port of section 6.3
+first. A bank with no pending row hit is precharged after SCH1.PAGE_TO
+clocks, and a column command carries auto-precharge when no queued request
+hits its row and another queued request waits for that bank. Writes are
+drained in groups between the SCH0.WR_HI and SCH0.WR_LO watermarks, and also
+when no read is ready.
 
 The data bus is kept in one direction at a time, and requests are ordered
 by age only within their direction (reads and merge reads, or writes). A

@@ -18,6 +18,8 @@ module scd_sched_checker #(
     input logic [ `SCD_BA_W-1:0] s_ins_ba,
     input logic [`SCD_ROW_W-1:0] s_ins_row,
     input logic [`SCD_COL_W-1:0] s_ins_col,
+    input logic [`SCD_REQ_PORT_W-1:0] s_ins_port,
+    input logic [`SCD_PORTS*$clog2(RD_ENTRIES+1)-1:0] rd_held,
     input logic                  rd_free_ge1,
     input logic [`SCD_IDX_W-1:0] rd_free_idx,
     input logic                  wr_free_ge1,
@@ -80,6 +82,7 @@ module scd_sched_checker #(
   logic [WR_ENTRIES-1:0] wr_reported;
   logic [`SCD_TIME_W-1:0] rd_stamp[RD_ENTRIES];
   logic [RD_ENTRIES-1:0] war_set[WR_ENTRIES];
+  logic [`SCD_REQ_PORT_W-1:0] rd_port[RD_ENTRIES];
 
   wire [LINE_W-1:0] ins_line = {s_ins_rank, s_ins_bg, s_ins_ba, s_ins_row, s_ins_col};
   wire cas_wq = m_cas_tag[`SCD_TAG_WRQ];
@@ -126,6 +129,7 @@ module scd_sched_checker #(
         rd_issued[rd_free_idx]    <= 1'b0;
         rd_forwarded[rd_free_idx] <= 1'b0;
         rd_reported[rd_free_idx]  <= 1'b0;
+        rd_port[rd_free_idx]      <= s_ins_port;
         for (int w = 0; w < WR_ENTRIES; w++) war_set[w][rd_free_idx] <= 1'b0;
       end
       if (s_ins_valid && s_ins_write) wr_reported[wr_free_idx] <= 1'b0;
@@ -269,6 +273,32 @@ module scd_sched_checker #(
   a_merge_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_count_reg == 3'($countones(wr_merging)));
+
+  // --------------------------------------------------------------------------
+  // Entries held per port
+  // --------------------------------------------------------------------------
+  // The counts for the arbiter trail the live entries by one clock.
+  localparam HELD_W = $clog2(RD_ENTRIES + 1);
+
+  logic [`SCD_PORTS*HELD_W-1:0] held_expect;
+  logic [`SCD_PORTS*HELD_W-1:0] held_expect_reg;
+
+  always_comb begin
+    held_expect = '0;
+    for (int r = 0; r < RD_ENTRIES; r++) begin
+      for (int p = 0; p < `SCD_PORTS; p++) begin
+        if (rd_live[r] && rd_port[r] == p) held_expect[p*HELD_W+:HELD_W] += 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) held_expect_reg <= '0;
+    else held_expect_reg <= held_expect;
+  end
+
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_held == held_expect_reg);
 
   // --------------------------------------------------------------------------
   // Environment

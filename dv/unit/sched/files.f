@@ -2,6 +2,8 @@
 rtl/sched/scd_sched_age.v
 rtl/sched/scd_sched_pick.v
 rtl/sched/scd_sched_queue_pick.v
+rtl/sched/scd_sched_rdq_pick.v
+rtl/sched/scd_sched_share.v
 rtl/sched/scd_sched_first.v
 rtl/sched/scd_sched_pre_pick.v
 rtl/sched/scd_sched_bank_sum.v

@@ -57,6 +57,9 @@ module sched_env #(
   logic                                    s_ins_urgent;
   logic                                    s_ins_full;
   logic                                    s_ins_scrub;
+  logic [             `SCD_REQ_PORT_W-1:0] s_ins_port;
+  logic [`SCD_PORTS*`SCD_ARB_WEIGHT_W-1:0] cfg_weight;
+  logic [      `SCD_PORTS*$clog2(RD_ENTRIES+1)-1:0] rd_held;
   logic                                    rd_free_ge1;
   logic                                    rd_free_ge2;
   logic [                  `SCD_IDX_W-1:0] rd_free_idx;
@@ -134,6 +137,7 @@ module sched_env #(
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg_sched     (cfg_sched),
+      .cfg_weight    (cfg_weight),
       .cfg_feat      (`SCD_FEAT_W'(1) << `SCD_FEAT_ECC),
       .s_ins_valid   (s_ins_valid),
       .s_ins_write   (s_ins_write),
@@ -142,7 +146,7 @@ module sched_env #(
       .s_ins_ba      (s_ins_ba),
       .s_ins_row     (s_ins_row),
       .s_ins_col     (s_ins_col),
-      .s_ins_port    (3'd0),
+      .s_ins_port    (s_ins_port),
       .s_ins_urgent  (s_ins_urgent),
       .s_ins_full    (s_ins_full),
       .s_ins_scrub   (s_ins_scrub),
@@ -152,6 +156,7 @@ module sched_env #(
       .wr_free_ge1   (wr_free_ge1),
       .wr_free_ge2   (wr_free_ge2),
       .wr_free_idx   (wr_free_idx),
+      .rd_held       (rd_held),
       .rank_hold     (rank_hold),
       .bank_open     (bank_open),
       .bank_row      (bank_row),
@@ -532,6 +537,7 @@ module sched_env #(
     bit full;
     bit scrub;
     bit urgent;
+    int port;
     int line;
     logic [63:0] data;
     logic [7:0] mask;
@@ -594,6 +600,7 @@ module sched_env #(
     bit full;
     bit scrub;
     bit urgent;
+    int port;
     int rank;
     int bg;
     int ba;
@@ -628,6 +635,7 @@ module sched_env #(
           s_ins_row    <= 18'(s.row);
           s_ins_col    <= 7'(s.col);
           s_ins_urgent <= s.urgent;
+          s_ins_port   <= `SCD_REQ_PORT_W'(s.port);
           s_ins_full   <= s.full;
           s_ins_scrub  <= s.scrub;
           ins_data     <= s.data;
@@ -933,6 +941,7 @@ module sched_env #(
         q.full = s_ins_full;
         q.scrub = s_ins_scrub;
         q.urgent = s_ins_urgent;
+        q.port = int'(s_ins_port);
         q.line = line_of(s_ins_rank, s_ins_bg, s_ins_ba, s_ins_row, s_ins_col);
         q.data = ins_data;
         q.mask = s_ins_scrub ? 8'h00 : (s_ins_full ? 8'hff : ins_mask);
@@ -1125,6 +1134,7 @@ module sched_env #(
     s.full = 1;
     s.scrub = 0;
     s.urgent = 0;
+    s.port = 0;
     s.rank = rank;
     s.bg = bg;
     s.ba = ba;
@@ -1288,6 +1298,7 @@ module sched_env #(
           $urandom % cols
       );
       s.urgent = ($urandom % 8) == 0;
+      s.port = $urandom % `SCD_PORTS;
       if (s.write) begin
         automatic int sub = $urandom % 100;
         if (sub < scrub_pct) begin
@@ -1509,6 +1520,39 @@ module sched_env #(
     end
     drain("other rank refresh", 200);
     $display("[%s] refresh of the other rank: row hit kept", NAME);
+
+    // port preference: 16 reads of port 1 (weight 1) and then 16 of port 0
+    // (weight 3), one per bank, released together; the younger reads of the
+    // heavier port take most of the first 16 column reads
+    if (BANKS >= 32) begin
+      int order[$];
+      int young;
+      set_cfg(8, 2, 0, 2000, 8, 4);
+      cfg_weight = {8'd1, 8'd1, 8'd1, 8'd3};
+      freeze_on();
+      base = reqs.size();
+      for (int n = 0; n < 32; n++) begin
+        int b;
+        b = 2 * (n % 16) + n / 16;
+        s = make_stim(0, b / (4 * BANKS_PER_GROUP), (b / BANKS_PER_GROUP) % 4, b % BANKS_PER_GROUP,
+                      40 + n, n % 8);
+        s.port = (n < 16) ? 1 : 0;
+        stim_q.push_back(s);
+      end
+      while (stim_q.size() > 0) @(posedge clk);
+      wait_clocks(4);
+      freeze_off();
+      drain("port preference", 2000);
+      for (int i = base; i < base + 32; i++) order.push_back(i);
+      order.sort(i) with (reqs[i].first_cas_cyc);
+      young = 0;
+      for (int i = 0; i < 16; i++) if (reqs[order[i]].port == 0) young++;
+      if (young < 8)
+        fail($sformatf("port preference: %0d of the first 16 reads from the weight-3 port, at least 8 expected",
+                       young));
+      $display("[%s] port preference: %0d of the first 16 reads from the weight-3 port", NAME, young);
+      cfg_weight = {8'd8, 8'd4, 8'd2, 8'd1};
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1878,6 +1922,7 @@ module sched_env #(
     crc_window = 0;
     set_cfg(8, 2, 256, 40, 8, 4);
     set_err(0, 0, 3);
+    cfg_weight = {8'd8, 8'd4, 8'd2, 8'd1};
     void'($urandom(seed));
     @(posedge rst_n);
     wait_clocks(5);
