@@ -92,10 +92,11 @@ module scd_arb_map #(
   // Read queue quota
   // ==========================================================================
   // A port whose read queue entries reach its weighted part of the queue is
-  // held back while another port under its own part has a read waiting.
-  // The part is RD_ENTRIES x weight / sum, the sum taken over the ports that
-  // hold entries or wait, and the test is made by multiplication. Held
-  // counts, sum and test are registered, so the test lags by two clocks.
+  // held back while another active port, one that holds entries or has a
+  // read waiting, is under its own part. The part is RD_ENTRIES x weight /
+  // sum, the sum taken over the active ports, and the test is made by
+  // multiplication. Held counts, sum and test are registered, so the test
+  // lags by two clocks and the hold depends on registers only.
   localparam SUM_W = WEIGHT_W + $clog2(PORTS);
   localparam ENTRY_SHIFT = $clog2(RD_ENTRIES);
   localparam SHARE_W = HELD_W + SUM_W;
@@ -105,6 +106,7 @@ module scd_arb_map #(
   reg  [         SUM_W-1:0] share_sum_next;
   reg  [         SUM_W-1:0] share_sum_reg;
   reg  [         PORTS-1:0] over_reg;
+  reg  [         PORTS-1:0] under_reg;
   wire [         PORTS-1:0] quota_hold;
   integer                   quota_port;
 
@@ -120,12 +122,19 @@ module scd_arb_map #(
       assign rd_waiting[share_port] = s_line_valid[share_port] & ~s_line_write[share_port];
       assign weight_eff[SUM_W*share_port+:SUM_W] = (raw == {WEIGHT_W{1'b0}}) ?
           {{(SUM_W - 1) {1'b0}}, 1'b1} : {{(SUM_W - WEIGHT_W) {1'b0}}, raw};
-      assign quota_hold[share_port] = over_reg[share_port] &
-          |(rd_waiting & ~over_reg & ~SELF);
+      wire active = rd_waiting[share_port] |
+          (rd_held[HELD_W*share_port+:HELD_W] != {HELD_W{1'b0}});
+
+      assign quota_hold[share_port] = over_reg[share_port] & |(under_reg & ~SELF);
 
       always @(posedge clk) begin
-        if (!rst_n) over_reg[share_port] <= 1'b0;
-        else over_reg[share_port] <= (used >= part);
+        if (!rst_n) begin
+          over_reg[share_port]  <= 1'b0;
+          under_reg[share_port] <= 1'b0;
+        end else begin
+          over_reg[share_port]  <= (used >= part);
+          under_reg[share_port] <= active & (used < part);
+        end
       end
     end
   endgenerate

@@ -36,22 +36,18 @@ module scd_sched_rdq_pick #(
   // ==========================================================================
   // Row i of ahead holds the entries that win over entry i at its level.
   // A late entry keeps plain age order, so the preference never delays a
-  // line past its age bound. Any other entry is beaten by every older entry
-  // of its own preference class and by every entry of the preferred port
-  // when it is not of that port itself. The matrix depends on registers
-  // only and stays off the request path of the picks.
+  // line past its age bound. Any other entry of the preferred port is beaten
+  // only by older entries of that port, and an entry of another port by
+  // every older entry and every entry of the preferred port. The matrix
+  // depends on registers only and stays off the request path of the picks.
   wire [ENTRIES*ENTRIES-1:0] ahead;
 
   genvar gi;
-  genvar gj;
   generate
     for (gi = 0; gi < ENTRIES; gi = gi + 1) begin : g_row
-      wire older_wins = ~prefer[gi] | late[gi];
-      wire younger_wins = ~prefer[gi] & ~late[gi];
-      for (gj = 0; gj < ENTRIES; gj = gj + 1) begin : g_col
-        assign ahead[gi*ENTRIES+gj] = older[gi*ENTRIES+gj] ? (prefer[gj] | older_wins) :
-            (prefer[gj] & younger_wins);
-      end
+      wire [ENTRIES-1:0] row_older = older[gi*ENTRIES+:ENTRIES];
+      wire [ENTRIES-1:0] row_port = prefer[gi] ? (row_older & prefer) : (row_older | prefer);
+      assign ahead[gi*ENTRIES+:ENTRIES] = late[gi] ? row_older : row_port;
     end
   endgenerate
 

@@ -41,6 +41,7 @@ module tb_arb_map;
   logic                              rd_free_ge1 = 1'b0;
   logic                              rd_free_ge2 = 1'b0;
   logic [            `SCD_IDX_W-1:0] rd_free_idx = '0;
+  logic [`SCD_PORTS*$clog2(RD_ENTRIES+1)-1:0] rd_held = '0;
   logic                              wr_free_ge1 = 1'b0;
   logic                              wr_free_ge2 = 1'b0;
   logic [            `SCD_IDX_W-1:0] wr_free_idx = '0;
@@ -89,6 +90,7 @@ module tb_arb_map;
       .rd_free_ge1  (rd_free_ge1),
       .rd_free_ge2  (rd_free_ge2),
       .rd_free_idx  (rd_free_idx),
+      .rd_held      (rd_held),
       .wr_free_ge1  (wr_free_ge1),
       .wr_free_ge2  (wr_free_ge2),
       .wr_free_idx  (wr_free_idx),
