@@ -1098,16 +1098,19 @@ The port shares of the interface specification, section 6.3, are kept in
 (``scd_sched_share``) counts the entries per port from the allocations and
 releases and keeps the credits from the column reads issued, each event
 registered before it is counted. The entry counts leave ``scd_sched`` as
-``rd_held`` for the quota of ``scd_arb_map``, which registers the weight sum
-and the quota test, so the quota acts three clocks after an allocation.
+``rd_held`` for the quota of ``scd_arb_map``. The arbiter registers the
+weight sum of the active ports and, per port, whether it is at or over its
+quota and whether it is active and under it, so the quota hold is a gate of
+registers in front of the round robin and acts three clocks after an
+allocation.
 
 The preferred port is a register. The read pickers of
-``scd_sched_rdq_pick`` take the age matrix of ``scd_sched_age`` through
-one multiplexer per pair of entries, which puts the entries of the preferred
-port ahead of the others unless the row entry is late. The port of each entry,
-the preference and the late marks are registers, so the changed matrix is
-ready before the requests of the pick and adds no logic between them and
-the grant. Its area has not been measured by synthesis.
+``scd_sched_rdq_pick`` take the age matrix of ``scd_sched_age`` through one
+multiplexer per row, which puts the entries of the preferred port ahead of
+the others unless the row entry is late. The port of each entry, the
+preference and the late marks are registers, so the changed matrix is ready
+before the requests of the pick and adds no logic between them and the
+grant. Its area has not been measured by synthesis.
 
 10 Drift Traffic Hold
 =====================

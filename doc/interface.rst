@@ -471,36 +471,38 @@ at or above ARB1.URGENT_QOS is granted ahead of the weights and is
 scheduled above non-urgent requests of its kind, but never above a request
 that has waited past SCH0.AGE_CAP.
 
-The weights divide the grants only while every port keeps a line waiting at
-the arbiter, and a port with single-line reads seldom does. The weights
-therefore act on reads twice more, at the read queue and at the read pick,
-so that the ports share the data bus by their weights also when the
-arbiter is not saturated.
+The round robin divides the grants only while every port keeps a line
+waiting at the arbiter, and a port with single-line reads seldom does. The
+weights therefore act on reads at two more points, the read queue quota and
+the read pick, so that the ports share the data bus by their weights also
+when the arbiter is not saturated. The pick alone does not reach the
+shares, because the reads of a light port that fill the queue become late
+and are then served by age.
 
-The read queue is shared by quota. Let ``W`` be the sum of the weights of
-the ports that hold read queue entries or have a read waiting. A port that
-holds at least ``64 x weight / W`` entries is not granted a non-urgent read
-while another port below its own quota has a read waiting. The quota keeps
-the reads of a light port few enough to be served before they become late.
+A port is active while it holds read queue entries or has a read waiting at
+the arbiter, and ``W`` is the sum of the weights of the active ports. A
+port that holds at least ``64 x weight / W`` entries is not granted a
+non-urgent read while another active port holds fewer entries than its own
+quota. A port that is active alone can therefore fill the queue.
 
-The read pick prefers one port. Each port has a service credit. Every read
-issued from the read queue adds its weight to the credit of every port that
-holds read queue entries, and it charges the sum of those weights to the
-credit of its own port, so a credit counts how far the port is behind its
-weighted share. A credit is held within 32 times that sum of weights, so a
-port that was held back catches up by at most 32 lines. The preferred port is the port with the largest credit among those that hold
-entries, the lower port number on a tie. The read picks rank their
-candidates as the table below shows. The rank applies to the column,
-activate and precharge picks of the read queue alike, and the choice
-between the queues and the bus direction are not changed by it.
+Each port has a service credit for the read pick. Every read issued from
+the read queue adds its weight to the credit of every port that holds read
+queue entries and charges the sum of those weights to its own port, so a
+credit counts how far the port is behind its weighted share. A credit is
+held within 32 times that sum, so a port that was held back catches up by
+at most 32 lines. The preferred port is the port with the largest credit
+among those that hold entries, the lower port number on a tie. The column,
+activate and precharge picks of the read queue rank their candidates as
+the following table shows. The choice between the queues and the bus
+direction are not changed by the preference.
 
-====  ==========================  ==========================================
-Rank  Candidates                  Order within the rank
-====  ==========================  ==========================================
-1     late reads                  oldest first
-2     urgent reads                preferred port first, then oldest first
-3     other reads                 preferred port first, then oldest first
-====  ==========================  ==========================================
+====  ==============  ==========================================
+Rank  Candidates      Order within the rank
+====  ==============  ==========================================
+1     late reads      oldest first
+2     urgent reads    preferred port first, then oldest first
+3     other reads     preferred port first, then oldest first
+====  ==============  ==========================================
 
 Late reads keep their age order, so the preference never makes a read wait
 past its age bound, and the same-line rules above are not affected by it.

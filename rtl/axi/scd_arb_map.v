@@ -91,12 +91,13 @@ module scd_arb_map #(
   // ==========================================================================
   // Read queue quota
   // ==========================================================================
-  // A port whose read queue entries reach its weighted part of the queue is
-  // held back while another active port, one that holds entries or has a
-  // read waiting, is under its own part. The part is RD_ENTRIES x weight /
-  // sum, the sum taken over the active ports, and the test is made by
-  // multiplication. Held counts, sum and test are registered, so the test
-  // lags by two clocks and the hold depends on registers only.
+  // A port that one more entry would take past its weighted part of the
+  // queue is held back while another active port, one that holds entries
+  // or has a read waiting, is not. Every port may hold one entry, so that a
+  // weight far below the others never starves. The part is RD_ENTRIES x
+  // weight / sum, the sum taken over the active ports, and the test is made
+  // by multiplication. Held counts, sum and test are registered, so the
+  // test lags by two clocks and the hold depends on registers only.
   localparam SUM_W = WEIGHT_W + $clog2(PORTS);
   localparam ENTRY_SHIFT = $clog2(RD_ENTRIES);
   localparam SHARE_W = HELD_W + SUM_W;
@@ -116,14 +117,16 @@ module scd_arb_map #(
       localparam [PORTS-1:0] SELF = 1 << share_port;
       wire [WEIGHT_W-1:0] raw = cfg_arb[WEIGHT_W*share_port+:WEIGHT_W];
       wire [SHARE_W-1:0] used = rd_held[HELD_W*share_port+:HELD_W] * share_sum_reg;
+      wire [SHARE_W-1:0] next_used = used + {{(SHARE_W - SUM_W) {1'b0}}, share_sum_reg};
       wire [SHARE_W-1:0] part = {{(SHARE_W - SUM_W - ENTRY_SHIFT) {1'b0}},
                                  weight_eff[SUM_W*share_port+:SUM_W], {ENTRY_SHIFT{1'b0}}};
 
       assign rd_waiting[share_port] = s_line_valid[share_port] & ~s_line_write[share_port];
       assign weight_eff[SUM_W*share_port+:SUM_W] = (raw == {WEIGHT_W{1'b0}}) ?
           {{(SUM_W - 1) {1'b0}}, 1'b1} : {{(SUM_W - WEIGHT_W) {1'b0}}, raw};
-      wire active = rd_waiting[share_port] |
-          (rd_held[HELD_W*share_port+:HELD_W] != {HELD_W{1'b0}});
+      wire holds = (rd_held[HELD_W*share_port+:HELD_W] != {HELD_W{1'b0}});
+      wire active = rd_waiting[share_port] | holds;
+      wire over = holds & (next_used > part);
 
       assign quota_hold[share_port] = over_reg[share_port] & |(under_reg & ~SELF);
 
@@ -132,8 +135,8 @@ module scd_arb_map #(
           over_reg[share_port]  <= 1'b0;
           under_reg[share_port] <= 1'b0;
         end else begin
-          over_reg[share_port]  <= (used >= part);
-          under_reg[share_port] <= active & (used < part);
+          over_reg[share_port]  <= over;
+          under_reg[share_port] <= active & ~over;
         end
       end
     end
