@@ -480,10 +480,12 @@ shares, because the reads of a light port that fill the queue become late
 and are then served by age.
 
 A port is active while it holds read queue entries or has a read waiting at
-the arbiter, and ``W`` is the sum of the weights of the active ports. A
-port that holds at least ``64 x weight / W`` entries is not granted a
-non-urgent read while another active port holds fewer entries than its own
-quota. A port that is active alone can therefore fill the queue.
+the arbiter, and ``W`` is the sum of the weights of the active ports. The
+quota of a port is ``64 x weight / W`` read queue entries. A port that holds
+at least one entry and that one more entry would take above its quota is
+over its quota. Such a port is not granted a non-urgent read while another
+active port is not over its quota. A port that is active alone can
+therefore fill the queue, and every port can hold at least one entry.
 
 Each port has a service credit for the read pick. Every read issued from
 the read queue adds its weight to the credit of every port that holds read
