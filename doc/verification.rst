@@ -412,24 +412,22 @@ counts. ``qos_weights_burst`` also requires that at least 95 percent of the
 grants find all four ports waiting, so that its shares measure the weights
 rather than the stimulus.
 
-``qos_weights`` fails in both builds and is listed in
-``dv/known_issues.txt``. Its single-line reads do not keep the arbiter
-saturated, and the probe counts of its default-build run (seed 73) are given
-in the following table. Only 1,106 of 7,994 grants found all four ports
-waiting, and the mean number of ports waiting at a grant was 2.18. Each
-port's share follows its share of the read queue entries, and no port can
-hold more entries than its reads in flight. A port holds 32 bursts counted
-from its oldest burst not yet sent, which left about 24 in flight, while the
-weight-8 port would need about 34 of the 64 entries.
+``qos_weights`` is listed in ``dv/known_issues.txt``. Its single-line reads
+do not keep the arbiter saturated, so its shares rest on the read queue
+quota and the port preference of the read pick. The probe counts of its
+default-build run (seed 73) on the tree where a port at its quota was held
+while another active port was under its own are given in the following
+table. The 8,000 lines took 17,209 clocks, near the tFAW bound, and 2,184
+of 8,024 grants found all four ports waiting.
 
-====  ======  ======  ================  =============  ===========
-Port  Weight  Share   Line at arbiter   Entries held   Reads open
-====  ======  ======  ================  =============  ===========
-0     1       21.1 %  66.7 % of clocks  12.6           25.4
-1     2       25.2 %  56.8 % of clocks  15.3           24.5
-2     4       26.4 %  42.6 % of clocks  16.0           24.0
-3     8       27.3 %  33.6 % of clocks  16.6           23.5
-====  ======  ======  ================  =============  ===========
+====  ======  ======  =================  =============  ===========
+Port  Weight  Share   Line at arbiter    Entries held   Reads open
+====  ======  ======  =================  =============  ===========
+0     1       8.5 %   100.0 % of clocks  6.0            30.5
+1     2       14.8 %  98.9 % of clocks   9.9            28.4
+2     4       26.6 %  48.1 % of clocks   15.9           23.6
+3     8       50.1 %  26.1 % of clocks   14.5           21.4
+====  ======  ======  =================  =============  ===========
 
 In ``qos_urgent`` ports 0 to 2 keep 16 single-line reads and up to 16
 full-line writes each in flight at ARQOS 0, and port 3 sends 150 urgent
