@@ -1614,7 +1614,7 @@ the new line number and text. ``run.sh ID...`` runs only the named rows.
 7.3 Results
 -----------
 
-The table holds 99 rows, M01 to M104 without M17, M56, M69, M97 and M101.
+The table holds 101 rows, M01 to M106 without M17, M56, M69, M97 and M101.
 M56 left it because it does not build (a zero-width timer in the extra
 generate pass), and M69 because its line is gone. M87 was drawn with seed
 2026122101 on ``scd_err_halt.v``, the file of the channel halt, with the
@@ -1633,7 +1633,7 @@ arb_map     4     4       0           0
 datapath    14    12      2           0
 dfi         5     4       1           0
 bank        13    10      3           0
-sched       18    17      1           0
+sched       19    18      1           0
 refresh_pm  3     3       0           0
 init        2     2       0           0
 regs        5     5       0           0
@@ -1643,7 +1643,7 @@ drift       3     2       1           0
 wcrc        2     2       0           0
 ecc_log     2     2       0           0
 scrub       2     2       0           0
-Total       100   90      10          0
+Total       101   91      10          0
 ==========  ====  ======  ==========  =========
 
 M91 was drawn on the count decrement of the release queue in
@@ -1665,6 +1665,12 @@ M105 was written by hand on the next-clock mask of ``scd_bank_timer``,
 which loads the current mask in place of the next-clock one after an
 update. ``tb_bank`` kills it at cycle 423 on a ``bank_act_ok`` hint
 (``run.sh M105`` alone).
+
+M106 was written by hand on the port preference of ``scd_sched_rdq_pick``
+and puts every entry in plain age order. ``tb_sched`` kills it at cycle
+1,921, where 1 of the first 16 reads of its port preference case comes
+from the weight-3 port against at least 8 expected (``run.sh M106`` alone,
+78 CPU-seconds of build and 43 of run).
 
 M101 does not build for the same reason as M56. It was the only candidate
 line of ``scd_bank_timer_array.v``, which therefore has no row. M97 delays
