@@ -424,24 +424,22 @@ counts. ``qos_weights_burst`` also requires that at least 95 percent of the
 grants find all four ports waiting, so that its shares measure the weights
 rather than the stimulus.
 
-``qos_weights`` fails in both builds and is listed in
-``dv/known_issues.txt``. Its single-line reads do not keep the arbiter
-saturated, and the probe counts of its default-build run (seed 73) are given
-in the following table. Only 1,106 of 7,994 grants found all four ports
-waiting, and the mean number of ports waiting at a grant was 2.18. Each
-port's share follows its share of the read queue entries, and no port can
-hold more entries than its reads in flight. A port holds 32 bursts counted
-from its oldest burst not yet sent, which left about 24 in flight, while the
-weight-8 port would need about 34 of the 64 entries.
+``qos_weights`` is listed in ``dv/known_issues.txt``. Its single-line reads
+do not keep the arbiter saturated, so its shares rest on the read queue
+quota and the port preference of the read pick. The probe counts of its
+default-build run (seed 73) on the tree where a port at its quota was held
+while another active port was under its own are given in the following
+table. The 8,000 lines took 17,209 clocks, near the tFAW bound, and 2,184
+of 8,024 grants found all four ports waiting.
 
-====  ======  ======  ================  =============  ===========
-Port  Weight  Share   Line at arbiter   Entries held   Reads open
-====  ======  ======  ================  =============  ===========
-0     1       21.1 %  66.7 % of clocks  12.6           25.4
-1     2       25.2 %  56.8 % of clocks  15.3           24.5
-2     4       26.4 %  42.6 % of clocks  16.0           24.0
-3     8       27.3 %  33.6 % of clocks  16.6           23.5
-====  ======  ======  ================  =============  ===========
+====  ======  ======  =================  =============  ===========
+Port  Weight  Share   Line at arbiter    Entries held   Reads open
+====  ======  ======  =================  =============  ===========
+0     1       8.5 %   100.0 % of clocks  6.0            30.5
+1     2       14.8 %  98.9 % of clocks   9.9            28.4
+2     4       26.6 %  48.1 % of clocks   15.9           23.6
+3     8       50.1 %  26.1 % of clocks   14.5           21.4
+====  ======  ======  =================  =============  ===========
 
 In ``qos_urgent`` ports 0 to 2 keep 16 single-line reads and up to 16
 full-line writes each in flight at ARQOS 0, and port 3 sends 150 urgent
@@ -1637,7 +1635,7 @@ the new line number and text. ``run.sh ID...`` runs only the named rows.
 7.3 Results
 -----------
 
-The table holds 101 rows, M01 to M106 without M17, M56, M69, M97 and M101.
+The table holds 102 rows, M01 to M107 without M17, M56, M69, M97 and M101.
 M56 left it because it does not build (a zero-width timer in the extra
 generate pass), and M69 because its line is gone. M87 was drawn with seed
 2026122101 on ``scd_err_halt.v``, the file of the channel halt, with the
@@ -1646,7 +1644,7 @@ and M88 with seed 88 on ``scd_bank_run.v``, the file of the read run limit,
 with the bank unit test. The results of one run of ``make mutants`` (bash
 .ci/run on the tree before M87 was drawn), of ``run.sh M87`` and ``run.sh
 M88``, of ``run.sh`` on each row from M89 to M104, and of ``run.sh M105``
-and ``run.sh M106`` are listed in the following table.
+``run.sh M106`` and ``run.sh M107`` are listed in the following table.
 
 ==========  ====  ======  ==========  =========
 Test        Rows  Killed  Equivalent  Surviving
@@ -1656,7 +1654,7 @@ arb_map     4     4       0           0
 datapath    15    13      2           0
 dfi         5     4       1           0
 bank        13    10      3           0
-sched       18    17      1           0
+sched       20    19      1           0
 refresh_pm  3     3       0           0
 init        2     2       0           0
 regs        5     5       0           0
@@ -1666,7 +1664,7 @@ drift       3     2       1           0
 wcrc        2     2       0           0
 ecc_log     2     2       0           0
 scrub       2     2       0           0
-Total       101   91      10          0
+Total       102   92      10          0
 ==========  ====  ======  ==========  =========
 
 M91 was drawn on the count decrement of the release queue in
@@ -1698,6 +1696,12 @@ assertion of the queue checker. With the register-file queue, the walk
 per discard outcome and the registered discard start in place, ``run.sh``
 was run on M89, M91, M92 and M106 (data path) and on M31, M32, M33 and
 M102 (error unit, whose lines moved), and every one of them was killed.
+
+M107 was written by hand on the port preference of ``scd_sched_rdq_pick``
+and puts every entry in plain age order. ``tb_sched`` kills it at cycle
+1,921, where 1 of the first 16 reads of its port preference case comes
+from the weight-3 port against at least 8 expected (``run.sh M107`` alone,
+78 CPU-seconds of build and 43 of run).
 
 M101 does not build for the same reason as M56. It was the only candidate
 line of ``scd_bank_timer_array.v``, which therefore has no row. M97 delays
