@@ -1654,7 +1654,7 @@ arb_map     4     4       0           0
 datapath    15    13      2           0
 dfi         5     4       1           0
 bank        13    10      3           0
-sched       20    19      1           0
+sched       19    18      1           0
 refresh_pm  3     3       0           0
 init        2     2       0           0
 regs        5     5       0           0
