@@ -1101,6 +1101,24 @@ watermark count of ``scd_sched_wrq_sum`` subtracts the population count of
 the waiting entries that free in the clock. The same count covers a merge
 that frees its entry.
 
+Every event of the watermark count is registered: the insert, the write
+issue, the number of rolled-back writes and the number of waiting entries
+that free. The output ``pending_count`` is the count register plus and
+minus these event registers, and it is written back into the count
+register. It is therefore the exact number of waiting entries in every
+clock, while neither the insert's line match, the bank unit's accept nor a
+flush reaches a register of the count in the clock it occurs. The count
+adds an adder of five operands after the registers, ahead of the
+watermark compares of ``scd_sched_bus``.
+
+The free entry offered to the arbiter (``free_index``, ``free_ge1`` and
+``free_ge2``) is registered. Two picks run on the entry states and the
+entries that free in the clock, one over every free entry and one with the
+entry on offer left out. An insert in the clock takes the entry on offer,
+so it selects the second pick, and otherwise the first is taken. The line
+match that drops a scrub insert reaches these registers only through that
+selection, and the offered entry is the lowest free entry as before.
+
 The split was checked with ``dv/scripts/sched_equiv.sh``, which flattens
 ``scd_sched`` of the work tree and of an earlier revision, gives every
 register the instance path it had in that revision and proves the two

@@ -1,6 +1,8 @@
 // ============================================================================
 // scd_sched_wrq_checker.sv : write queue invariants
 // ============================================================================
+`include "scd_defs.vh"
+
 module scd_sched_wrq_checker #(
     parameter ENTRIES = 48,
     parameter COUNT_W = 7
@@ -16,7 +18,11 @@ module scd_sched_wrq_checker #(
     input logic [ENTRIES-1:0] freeing,
     input logic [ENTRIES-1:0] write_back,
     input logic               cas_issue,
-    input logic [ENTRIES-1:0] cas_issue_one_hot
+    input logic [ENTRIES-1:0] cas_issue_one_hot,
+    input logic [ENTRIES-1:0] live,
+    input logic               free_ge1,
+    input logic               free_ge2,
+    input logic [`SCD_IDX_W-1:0] free_index
 );
 
   // Watermark count equals the entries still owing their write
@@ -42,6 +48,25 @@ module scd_sched_wrq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !flush |-> !(|(redo & freeing & done_state)));
 
+  // Offered entry is the lowest free one, counted from the entry states.
+  // The free registers hold their reset value in the first clock after reset.
+  logic started;
+
+  always_ff @(posedge clk) started <= rst_n;
+
+  function automatic int lowest_free(logic [ENTRIES-1:0] used);
+    for (int i = 0; i < ENTRIES; i++) if (!used[i]) return i;
+    return 0;
+  endfunction
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      free_ge1 == ($countones(~live) >= 1) && free_ge2 == ($countones(~live) >= 2));
+
+  a_free_index :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      free_ge1 |-> 32'(free_index) == lowest_free(live));
+
 endmodule
 
 bind scd_sched_wrq scd_sched_wrq_checker #(
@@ -59,5 +84,9 @@ bind scd_sched_wrq scd_sched_wrq_checker #(
     .freeing          (freeing),
     .write_back       (write_back),
     .cas_issue        (cas_issue),
-    .cas_issue_one_hot(cas_issue_one_hot)
+    .cas_issue_one_hot(cas_issue_one_hot),
+    .live             (live),
+    .free_ge1         (free_ge1),
+    .free_ge2         (free_ge2),
+    .free_index       (free_index)
 );

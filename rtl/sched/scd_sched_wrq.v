@@ -316,7 +316,7 @@ module scd_sched_wrq #(
       assign hit_pending[gi] = dram[gi] & hit_now[gi] & ~inflight;
       assign miss_pending[gi] = dram[gi] & ~hit_now[gi];
       assign line_match[gi] = ins_check & live[gi] & ~freeing[gi] & line_equal;
-      assign free_next[gi] = (~live[gi] & ~alloc) | freeing[gi];
+      assign free_next[gi] = ~live[gi] | freeing[gi];
 
       assign bank_flat[gi*BANK_W+:BANK_W] = bank;
       assign rank_flat[gi] = rank_reg;

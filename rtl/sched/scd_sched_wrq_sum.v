@@ -98,7 +98,13 @@ module scd_sched_wrq_sum #(
     end
   endgenerate
 
-  // entries still owing a write: insert adds, write issue and drops remove
+  // ==========================================================================
+  // Watermark count
+  // ==========================================================================
+  // Every count event is registered and added in the next clock, so the
+  // count register and its output see no insert, issue or free of the
+  // current clock. The output is the register plus the registered events,
+  // which is the exact count of waiting entries in every clock.
   wire [COUNT_W-1:0] write_back_count;
   wire [COUNT_W-1:0] drop_count;
 
@@ -119,11 +125,31 @@ module scd_sched_wrq_sum #(
       .count(drop_count)
   );
 
+  reg [COUNT_W-1:0] count_reg;
+  reg               ins_reg;
+  reg               issue_reg;
+  reg [COUNT_W-1:0] back_reg;
+  reg [COUNT_W-1:0] drop_reg;
+
+  always @* begin
+    pending_count = count_reg + {{(COUNT_W - 1) {1'b0}}, ins_reg} + back_reg -
+        {{(COUNT_W - 1) {1'b0}}, issue_reg} - drop_reg;
+  end
+
   always @(posedge clk) begin
-    if (!rst_n) pending_count <= {COUNT_W{1'b0}};
-    else
-      pending_count <= pending_count + {{(COUNT_W - 1) {1'b0}}, ins_valid} -
-          {{(COUNT_W - 1) {1'b0}}, write_issue} - drop_count + write_back_count;
+    if (!rst_n) begin
+      count_reg <= {COUNT_W{1'b0}};
+      ins_reg   <= 1'b0;
+      issue_reg <= 1'b0;
+      back_reg  <= {COUNT_W{1'b0}};
+      drop_reg  <= {COUNT_W{1'b0}};
+    end else begin
+      count_reg <= pending_count;
+      ins_reg   <= ins_valid;
+      issue_reg <= write_issue;
+      back_reg  <= write_back_count;
+      drop_reg  <= drop_count;
+    end
   end
 
   // Merge reads rolled back; at most the merge limit is ever outstanding
@@ -155,18 +181,45 @@ module scd_sched_wrq_sum #(
   // ==========================================================================
   // Free entry, registered for the arbiter
   // ==========================================================================
-  wire                  free_any;
-  wire                  free_two;
-  wire [`SCD_IDX_W-1:0] free_first;
+  // Two picks from the entry states, one with the entry on offer and one
+  // without it. The insert only selects between them, so the line match that
+  // decides a scrub drop reaches the free registers through one multiplexer.
+  wire [ENTRIES-1:0] offer_hot;
 
+  genvar gf;
+  generate
+    for (gf = 0; gf < ENTRIES; gf = gf + 1) begin : g_offer
+      localparam [`SCD_IDX_W-1:0] OFFER_ID = gf;
+      assign offer_hot[gf] = (free_index == OFFER_ID);
+    end
+  endgenerate
+
+  wire                  keep_any;
+  wire                  keep_two;
+  wire [`SCD_IDX_W-1:0] keep_first;
+  wire                  taken_any;
+  wire                  taken_two;
+  wire [`SCD_IDX_W-1:0] taken_first;
+
+  // free_next holds the entries free now and those freeing in this clock
   scd_sched_first #(
       .WIDTH  (ENTRIES),
       .INDEX_W(`SCD_IDX_W)
   ) u_free (
       .flag (free_next),
-      .any  (free_any),
-      .two  (free_two),
-      .index(free_first)
+      .any  (keep_any),
+      .two  (keep_two),
+      .index(keep_first)
+  );
+
+  scd_sched_first #(
+      .WIDTH  (ENTRIES),
+      .INDEX_W(`SCD_IDX_W)
+  ) u_free_taken (
+      .flag ((free_next & live) | (~live & ~offer_hot)),
+      .any  (taken_any),
+      .two  (taken_two),
+      .index(taken_first)
   );
 
   always @(posedge clk) begin
@@ -174,10 +227,14 @@ module scd_sched_wrq_sum #(
       free_ge1   <= 1'b0;
       free_ge2   <= 1'b0;
       free_index <= {`SCD_IDX_W{1'b0}};
+    end else if (ins_valid) begin
+      free_ge1   <= taken_any;
+      free_ge2   <= taken_two;
+      free_index <= taken_first;
     end else begin
-      free_ge1   <= free_any;
-      free_ge2   <= free_two;
-      free_index <= free_first;
+      free_ge1   <= keep_any;
+      free_ge2   <= keep_two;
+      free_index <= keep_first;
     end
   end
 
