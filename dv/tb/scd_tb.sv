@@ -411,6 +411,7 @@ module scd_tb #(
 `include "scd_tb_tests_dev.svh"
 `include "scd_tb_tests_halt.svh"
 `include "scd_tb_tests_soak.svh"
+`include "scd_tb_tests_qos.svh"
 
   initial begin
     string name;
