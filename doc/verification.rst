@@ -344,6 +344,16 @@ qos_weights_burst        both     four saturating ports with weights 1, 2, 4
                                   (section 3.1)
 qos_urgent               both     urgent read latency while three ports
                                   saturate (section 3.1)
+qos_weights_equal        both     four ports with weights 4, 4, 4 and 4
+                                  and 32 single-line reads each
+                                  (section 3.1)
+qos_weights_age          both     the traffic of qos_weights, with the
+                                  latency of the weight-1 port within its
+                                  age bound (section 3.1)
+qos_weights_apply        both     the traffic of qos_weights_burst with
+                                  weights 8, 4, 2 and 1, then 1, 2, 4 and 8
+                                  written and applied under traffic
+                                  (section 3.1)
 soak_short               default  mixed-fault soak of 300 requests a port
                                   (section 3.2)
 rd_shift_run             both     16 page hits on one rank released
@@ -430,6 +440,53 @@ Port  Weight  Share   Line at arbiter   Entries held   Reads open
 2     4       26.4 %  42.6 % of clocks  16.0           24.0
 3     8       27.3 %  33.6 % of clocks  16.6           23.5
 ====  ======  ======  ================  =============  ===========
+
+``qos_weights_equal`` runs the traffic of ``qos_weights`` with every weight
+at 4. Every share must lie within 25 percent plus or minus the tolerance of
+``qos_weights``, 2 x 84 lines of the total or 2.1 percentage points at 8,000
+lines.
+
+``qos_weights_age`` runs the traffic of ``qos_weights`` and records the
+clocks from the AR handshake to the first R beat of every read accepted
+after the warm-up. The interface specification gives no latency bound for
+a port, so the bound is derived from its rules and is conservative. The
+largest latency of the weight-1 port must stay within the sum of the terms
+below, which the test computes from the programmed timings and prints.
+Every read is costed at tFAW / 4 CK, as in ``qos_urgent``. The derivation
+assumes that the lines of one port reach the arbiter in AR order and that
+no urgent request or scrub takes a grant, which holds for this traffic. The
+clocks are those of the default build.
+
+=========  ==============================================  ========
+Term       Rule                                            Clocks
+=========  ==============================================  ========
+idle       a lone read to a closed bank, the largest of    measured
+           six
+grant      at most 31 older lines of the port wait ahead   1,080
+           of the line (32 bursts held), and each grant
+           of the port follows at most 14 grants of the
+           others, so 480 grants, each taking an entry
+           that a read has freed
+age        AGE_CAP, then the 63 older entries that a late  417
+           read can still meet, and tRC for its bank
+return     16 lines of the release queue and the two R     78
+           beats of each of the 31 older bursts of the
+           port
+refresh    tRP + tRFC1 for every REF that can fall in the  292
+           span, one per tREFI under traffic plus one
+           already due (two)
+=========  ==============================================  ========
+
+``qos_weights_apply`` starts with weights 8, 4, 2 and 1 and reads of 8
+lines, as in ``qos_weights_burst``, so that the arbiter stays saturated.
+After the warm-up it writes weights 1, 2, 4 and 8 to ARB0, checks that the
+shadow copy holds them and the active copy does not, and measures a first
+window against the old weights. It then writes CTRL.APPLY under traffic,
+polls STATUS.APPLY_BUSY until it clears, checks the active copy of ARB0 and
+INT_STATUS.APPLY_DONE, waits another 3,000 clocks and measures a second
+window against the new weights. Both windows use the tolerance of
+``qos_weights`` and require that 95 percent of the grants find all four
+ports waiting.
 
 In ``qos_urgent`` ports 0 to 2 keep 16 single-line reads and up to 16
 full-line writes each in flight at ARQOS 0, and port 3 sends 150 urgent
