@@ -442,16 +442,16 @@ Port  Weight  Share   Line at arbiter   Entries held   Reads open
 ====  ======  ======  ================  =============  ===========
 
 ``qos_weights_equal`` runs the traffic of ``qos_weights`` with every weight
-at 4. Every share must lie within 25 percent plus or minus the tolerance of
-``qos_weights``, 2 x 84 lines of the total or 2.1 percentage points at 8,000
-lines.
+at 4. Every share must lie within the tolerance of ``qos_weights`` around
+25 percent, where a round of the weights is 16 lines.
 
 ``qos_weights_age`` runs the traffic of ``qos_weights`` and records the
 clocks from the AR handshake to the first R beat of every read accepted
 after the warm-up. The interface specification gives no latency bound for
 a port, so the bound is derived from its rules and is conservative. The
 largest latency of the weight-1 port must stay within the sum of the terms
-below, which the test computes from the programmed timings and prints.
+below, which the test computes from the programmed timings and prints. The
+shares are printed but not checked, as ``qos_weights`` checks them.
 Every read is costed at tFAW / 4 CK, as in ``qos_urgent``. The derivation
 assumes that the lines of one port reach the arbiter in AR order and that
 no urgent request or scrub takes a grant, which holds for this traffic. The
@@ -462,11 +462,11 @@ Term       Rule                                            Clocks
 =========  ==============================================  ========
 idle       a lone read to a closed bank, the largest of    measured
            six
-grant      at most 31 older lines of the port wait ahead   1,080
-           of the line (32 bursts held), and each grant
-           of the port follows at most 14 grants of the
-           others, so 480 grants, each taking an entry
-           that a read has freed
+grant      at most 31 older lines of the port are served   1,080
+           ahead of the line (32 bursts held), and the
+           port takes at least one line in 15, its share
+           by weight at the arbiter and at the read pick,
+           so 480 lines
 age        AGE_CAP, then the 63 older entries that a late  417
            read can still meet, and tRC for its bank
 return     16 lines of the release queue and the two R     78
