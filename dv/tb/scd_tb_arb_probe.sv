@@ -35,6 +35,7 @@ module scd_tb_arb_probe #(
       foreach (owner[i]) owner[i] = -1;
       foreach (held[p]) held[p] = 0;
     end else begin
+      quota_step();
       if (scd_tb_arb_stats::on) count();
       if (rd_done_valid && owner[rd_done_entry] >= 0) begin
         if (owner[rd_done_entry] < PORTS) held[owner[rd_done_entry]]--;
@@ -47,11 +48,61 @@ module scd_tb_arb_probe #(
     end
   end
 
+  // ==========================================================================
+  // Read queue quota
+  // ==========================================================================
+  // A port at or above RD_ENTRIES x weight / W entries must not take a
+  // non-urgent read while a port below its own quota has a read waiting.
+  // The quota may trail the queue by three clocks, so a grant counts against
+  // it only when the rule forbade it in each of the last four clocks.
+  localparam int QUOTA_LAG = 4;
+
+  bit forbid_hist[QUOTA_LAG][PORTS];
+
+  function automatic void quota_forbid(input int weight[4], output bit forbid[PORTS]);
+    int w[PORTS];
+    int sum;
+    bit over[PORTS], hungry[PORTS];
+    sum = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      w[p] = (weight[p] == 0) ? 1 : weight[p];
+      if (held[p] > 0 || (line_valid[p] && !line_write[p])) sum += w[p];
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      over[p]   = sum > 0 && held[p] * sum >= RD_ENTRIES * w[p];
+      hungry[p] = line_valid[p] && !line_write[p] && !over[p];
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      forbid[p] = 0;
+      if (over[p])
+        for (int q = 0; q < PORTS; q++)
+          if (q != p && hungry[q]) forbid[p] = 1;
+    end
+  endfunction
+
+  function automatic void quota_step();
+    scd_tb_env env;
+    bit forbid[PORTS];
+    env = scd_tb_env::get();
+    if (env.cfg == null) return;
+    quota_forbid(env.cfg.weight, forbid);
+    for (int d = QUOTA_LAG - 1; d > 0; d--) forbid_hist[d] = forbid_hist[d-1];
+    forbid_hist[0] = forbid;
+  endfunction
+
   function automatic void count();
     scd_tb_env env;
     int waiting;
     env = scd_tb_env::get();
     waiting = 0;
+
+    // quota reference
+    for (int p = 0; p < PORTS; p++) begin
+      bit all_lag;
+      all_lag = 1;
+      for (int d = 0; d < QUOTA_LAG; d++) if (!forbid_hist[d][p]) all_lag = 0;
+      if (all_lag && line_valid[p] && line_ready[p] && !line_write[p]) scd_tb_arb_stats::quota_grants[p]++;
+    end
     scd_tb_arb_stats::clocks++;
     if (!rd_free_ge1) scd_tb_arb_stats::full_clocks++;
     for (int p = 0; p < PORTS; p++) begin

@@ -839,6 +839,7 @@ package scd_tb_pkg;
     static longint grants[4];
     static longint held[4];
     static longint open[4];
+    static longint quota_grants[4];
 
     static function void clear();
       clocks             = 0;
@@ -852,6 +853,7 @@ package scd_tb_pkg;
         grants[p]  = 0;
         held[p]    = 0;
         open[p]    = 0;
+        quota_grants[p] = 0;
       end
     endfunction
 
@@ -861,6 +863,8 @@ package scd_tb_pkg;
       for (int p = 0; p < 4; p++)
         $display("INFO %s port %0d: %0d read grants, line waiting at the arbiter %0.1f percent of clocks, mean %0.1f read queue entries held, mean %0.1f reads outstanding",
                  name, p, grants[p], 100.0 * real'(waiting[p]) / c, real'(held[p]) / c, real'(open[p]) / c);
+      $display("INFO %s read grants against the read queue quota, per port: %0d %0d %0d %0d",
+               name, quota_grants[0], quota_grants[1], quota_grants[2], quota_grants[3]);
       $display("INFO %s over %0d clocks: read queue full %0.1f percent, all four ports waiting %0.1f percent, %0d of %0d grant clocks with all four waiting, mean %0.2f ports waiting at a grant",
                name, clocks, 100.0 * real'(full_clocks) / c, 100.0 * real'(all_waiting) / c, grants_all_waiting,
                grant_clocks, (grant_clocks > 0) ? real'(waiting_at_grant) / real'(grant_clocks) : 0.0);

@@ -11,6 +11,8 @@
   localparam int QOS_WARM_UP     = 3000;
 
   scd_tb_txn qos_reads[$];
+  longint    qos_quota_grants;
+  string     qos_quota_window;
 
   task automatic qos_traffic(input int burst_lines);
     gen_stop = 0;
@@ -57,6 +59,9 @@
     scd_tb_arb_stats::on = 0;
     foreach (delta[p]) delta[p] = (soak_rbeats[p] - start[p]) / 2;
     scd_tb_arb_stats::report(name);
+    foreach (scd_tb_arb_stats::quota_grants[p])
+      if (scd_tb_arb_stats::quota_grants[p] > 0 && qos_quota_grants == 0) qos_quota_window = name;
+    foreach (scd_tb_arb_stats::quota_grants[p]) qos_quota_grants += scd_tb_arb_stats::quota_grants[p];
     all_waiting = 100.0 * real'(scd_tb_arb_stats::grants_all_waiting) /
                   real'((scd_tb_arb_stats::grant_clocks > 0) ? scd_tb_arb_stats::grant_clocks : 1);
 
@@ -85,6 +90,15 @@
   endtask
 
   // ==========================================================================
+  // Read queue quota over every window
+  // ==========================================================================
+  task automatic qos_check_quota();
+    if (qos_quota_grants > 0)
+      env.error($sformatf("%0d read grants went to a port at its read queue quota while a port below its own waited (first in %s)",
+                          qos_quota_grants, qos_quota_window));
+  endtask
+
+  // ==========================================================================
   // Test: equal weights
   // ==========================================================================
   task automatic test_qos_weights_equal();
@@ -100,6 +114,7 @@
     qos_window("qos_weights_equal", weight, 0.0, 1);
     gen_stop = 1;
     drain();
+    qos_check_quota();
   endtask
 
   // ==========================================================================
@@ -193,6 +208,7 @@
     if (worst > bound)
       env.error($sformatf("weight-1 port: %s took %0d clocks from AR to the first R beat (AR at %0d), bound %0d",
                           qos_reads[worst_index].describe(), worst, qos_reads[worst_index].t_issue, bound));
+    qos_check_quota();
   endtask
 
   // ==========================================================================
@@ -242,6 +258,7 @@
     qos_window("qos_weights_apply after", new_weight, 95.0, 1);
     gen_stop = 1;
     drain();
+    qos_check_quota();
   endtask
 
   // ==========================================================================
