@@ -490,11 +490,10 @@ ports waiting.
 
 The three tests also check the read queue quota of the interface
 specification, section 6.3, with the probe's counts. A read grant to a port
-that holds at least 64 x weight / W entries, made while another port below
-its own quota has a read waiting, is counted against the quota. Because the
-quota may trail the queue by three clocks, the grant is counted only when
-the rule forbade it in each of the four clocks up to the grant. Every
-window must count none.
+over its quota, made while another active port is not over its own, is
+counted against the quota. Because the quota may trail the queue by three
+clocks, the grant is counted only when the rule forbade it in each of the
+four clocks up to the grant. Every window must count none.
 
 In ``qos_urgent`` ports 0 to 2 keep 16 single-line reads and up to 16
 full-line writes each in flight at ARQOS 0, and port 3 sends 150 urgent

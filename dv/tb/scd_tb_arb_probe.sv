@@ -51,10 +51,13 @@ module scd_tb_arb_probe #(
   // ==========================================================================
   // Read queue quota
   // ==========================================================================
-  // A port at or above RD_ENTRIES x weight / W entries must not take a
-  // non-urgent read while a port below its own quota has a read waiting.
-  // The quota may trail the queue by three clocks, so a grant counts against
-  // it only when the rule forbade it in each of the last four clocks.
+  // A port is active while it holds entries or has a read waiting, and W is
+  // the sum of the active weights. A port holding an entry that one more
+  // entry would take above RD_ENTRIES x weight / W is over its quota, and
+  // must not take a non-urgent read while another active port is not over
+  // its own. The quota may trail the queue by three clocks, so a grant
+  // counts against it only when the rule forbade it in each of the last
+  // four clocks.
   localparam int QUOTA_LAG = 4;
 
   bit forbid_hist[QUOTA_LAG][PORTS];
@@ -62,21 +65,20 @@ module scd_tb_arb_probe #(
   function automatic void quota_forbid(input int weight[4], output bit forbid[PORTS]);
     int w[PORTS];
     int sum;
-    bit over[PORTS], hungry[PORTS];
+    bit active[PORTS], over[PORTS];
     sum = 0;
     for (int p = 0; p < PORTS; p++) begin
-      w[p] = (weight[p] == 0) ? 1 : weight[p];
-      if (held[p] > 0 || (line_valid[p] && !line_write[p])) sum += w[p];
+      w[p]      = (weight[p] == 0) ? 1 : weight[p];
+      active[p] = held[p] > 0 || (line_valid[p] && !line_write[p]);
+      if (active[p]) sum += w[p];
     end
-    for (int p = 0; p < PORTS; p++) begin
-      over[p]   = sum > 0 && held[p] * sum >= RD_ENTRIES * w[p];
-      hungry[p] = line_valid[p] && !line_write[p] && !over[p];
-    end
+    for (int p = 0; p < PORTS; p++)
+      over[p] = held[p] > 0 && (held[p] + 1) * sum > RD_ENTRIES * w[p];
     for (int p = 0; p < PORTS; p++) begin
       forbid[p] = 0;
       if (over[p])
         for (int q = 0; q < PORTS; q++)
-          if (q != p && hungry[q]) forbid[p] = 1;
+          if (q != p && active[q] && !over[q]) forbid[p] = 1;
     end
   endfunction
 

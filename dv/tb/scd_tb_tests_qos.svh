@@ -94,7 +94,7 @@
   // ==========================================================================
   task automatic qos_check_quota();
     if (qos_quota_grants > 0)
-      env.error($sformatf("%0d read grants went to a port at its read queue quota while a port below its own waited (first in %s)",
+      env.error($sformatf("%0d read grants went to a port over its read queue quota while another active port was not over its own (first in %s)",
                           qos_quota_grants, qos_quota_window));
   endtask
 
