@@ -4,7 +4,8 @@
 `include "scd_defs.vh"
 
 module scd_datapath_tag_checker #(
-    parameter TAG_DEPTH = 32
+    parameter TAG_DEPTH = 32,
+    parameter REC_W     = 57
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -40,7 +41,15 @@ module scd_datapath_tag_checker #(
     input logic                         complete_discard,
     input logic [  $clog2(TAG_DEPTH):0] rel_ptr_reg,
     input logic [  $clog2(TAG_DEPTH):0] word_ptr_reg,
-    input logic [  $clog2(TAG_DEPTH):0] open_ptr_reg
+    input logic [  $clog2(TAG_DEPTH):0] open_ptr_reg,
+    input logic [                REC_W-1:0] head_rec_reg,
+    input logic [                REC_W-1:0] next_rec_reg,
+    input logic                         head_marked_reg,
+    input logic                         next_marked_reg,
+    input logic [                REC_W-1:0] head_stored,
+    input logic [                REC_W-1:0] next_stored,
+    input logic                         head_stored_marked,
+    input logic                         next_stored_marked
 );
 
   // Run end check from the word valids
@@ -122,6 +131,15 @@ module scd_datapath_tag_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_valid |-> (rel_ready && (rel_age >= {4'd0, par_win})));
 
+  // The walk's record registers hold the stored head and next records
+  a_head_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_rec_reg == head_stored) && (head_marked_reg == head_stored_marked));
+
+  a_next_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (next_rec_reg == next_stored) && (next_marked_reg == next_stored_marked));
+
   // Faults
   a_fault_reported :
   assert property (@(posedge clk) disable iff (!rst_n) fault_now |=> rd_fault_valid);
@@ -148,5 +166,26 @@ module scd_datapath_tag_checker #(
 endmodule
 
 bind scd_datapath_tag scd_datapath_tag_checker #(
-    .TAG_DEPTH(TAG_DEPTH)
-) u_scd_datapath_tag_checker (.*);
+    .TAG_DEPTH(TAG_DEPTH),
+    .REC_W    (REC_W)
+) u_scd_datapath_tag_checker (
+    .*,
+    .head_stored({
+      rec_first_mem[head_index],
+      rec_last_mem[head_index],
+      rec_time_mem[head_index],
+      rec_rank_reg[head_index],
+      rec_src_mem[head_index],
+      rec_tag_mem[head_index]
+    }),
+    .next_stored({
+      rec_first_mem[next_index],
+      rec_last_mem[next_index],
+      rec_time_mem[next_index],
+      rec_rank_reg[next_index],
+      rec_src_mem[next_index],
+      rec_tag_mem[next_index]
+    }),
+    .head_stored_marked(rec_discard_reg[head_index]),
+    .next_stored_marked(rec_discard_reg[next_index])
+);

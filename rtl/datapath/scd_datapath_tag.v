@@ -219,18 +219,101 @@ module scd_datapath_tag #(
   wire tag_full = (tail_ptr_reg == {~rel_ptr_reg[PTR_W], rel_ptr_reg[PTR_W-1:0]});
   wire tag_overflow = issue_valid && tag_full;
 
-  wire ev_head = discard_hit(
-      rec_time_mem[head_index], rd_discard_valid, rd_discard_all, rd_discard_since
-  );
-  wire ev_next = discard_hit(
-      rec_time_mem[next_index], rd_discard_valid, rd_discard_all, rd_discard_since
-  );
+  // ==========================================================================
+  // Head and next records
+  // ==========================================================================
+  // The walk reads the head and next records from registers, loaded from the
+  // pointer of the next clock, so no record select lies on the walk path.
+  // Every candidate is taken from the issue stage when its slot is written
+  // in the same clock, and the registers always equal the stored records.
+  localparam REC_W = 2 * CK_W + TIME_W + 1 + `SCD_SRC_W + `SCD_TAG_W;
+
+  reg  [           REC_W-1:0] head_rec_reg;
+  reg  [           REC_W-1:0] next_rec_reg;
+  reg                         head_marked_reg;
+  reg                         next_marked_reg;
+
+  wire [            CK_W-1:0] head_first;
+  wire [            CK_W-1:0] head_last;
+  wire [          TIME_W-1:0] head_time;
+  wire                        head_rank;
+  wire [      `SCD_SRC_W-1:0] head_src;
+  wire [      `SCD_TAG_W-1:0] head_tag;
+  wire [            CK_W-1:0] next_first;
+  wire [            CK_W-1:0] next_last;
+  wire [          TIME_W-1:0] next_time;
+  wire                        next_rank;
+  wire [      `SCD_SRC_W-1:0] next_src;
+  wire [      `SCD_TAG_W-1:0] next_tag;
+
+  assign {head_first, head_last, head_time, head_rank, head_src, head_tag} = head_rec_reg;
+  assign {next_first, next_last, next_time, next_rank, next_src, next_tag} = next_rec_reg;
+
+  wire ev_head = discard_hit(head_time, rd_discard_valid, rd_discard_all, rd_discard_since);
+  wire ev_next = discard_hit(next_time, rd_discard_valid, rd_discard_all, rd_discard_since);
   wire ev_rel = discard_hit(
       rec_time_mem[rel_index], rd_discard_valid, rd_discard_all, rd_discard_since
   );
 
-  wire head_marked = rec_discard_reg[head_index];
-  wire next_marked = rec_discard_reg[next_index];
+  // Records two and three ahead, and the first two for reset
+  wire [PTR_W-1:0] ahead_index = next_index + 1'b1;
+  wire [PTR_W-1:0] beyond_index = ahead_index + 1'b1;
+  wire [PTR_W-1:0] first_index = {PTR_W{1'b0}};
+  wire [PTR_W-1:0] second_index = {{(PTR_W - 1) {1'b0}}, 1'b1};
+
+  wire [REC_W-1:0] issue_rec = {issue_first, issue_last, issue_time, issue_rank, issue_src, issue_tag};
+  wire [REC_W-1:0] ahead_rec = {
+    rec_first_mem[ahead_index],
+    rec_last_mem[ahead_index],
+    rec_time_mem[ahead_index],
+    rec_rank_reg[ahead_index],
+    rec_src_mem[ahead_index],
+    rec_tag_mem[ahead_index]
+  };
+  wire [REC_W-1:0] beyond_rec = {
+    rec_first_mem[beyond_index],
+    rec_last_mem[beyond_index],
+    rec_time_mem[beyond_index],
+    rec_rank_reg[beyond_index],
+    rec_src_mem[beyond_index],
+    rec_tag_mem[beyond_index]
+  };
+  wire [REC_W-1:0] first_rec = {
+    rec_first_mem[first_index],
+    rec_last_mem[first_index],
+    rec_time_mem[first_index],
+    rec_rank_reg[first_index],
+    rec_src_mem[first_index],
+    rec_tag_mem[first_index]
+  };
+  wire [REC_W-1:0] second_rec = {
+    rec_first_mem[second_index],
+    rec_last_mem[second_index],
+    rec_time_mem[second_index],
+    rec_rank_reg[second_index],
+    rec_src_mem[second_index],
+    rec_tag_mem[second_index]
+  };
+
+  wire ev_ahead = discard_hit(
+      rec_time_mem[ahead_index], rd_discard_valid, rd_discard_all, rd_discard_since
+  );
+  wire ev_beyond = discard_hit(
+      rec_time_mem[beyond_index], rd_discard_valid, rd_discard_all, rd_discard_since
+  );
+
+  // Same-clock writes
+  wire head_write = issue_valid && (tail_index == head_index);
+  wire next_write = issue_valid && (tail_index == next_index);
+  wire ahead_write = issue_valid && (tail_index == ahead_index);
+  wire beyond_write = issue_valid && (tail_index == beyond_index);
+  wire first_write = issue_valid && (tail_index == first_index);
+  wire second_write = issue_valid && (tail_index == second_index);
+
+  wire [REC_W-1:0] head_rec_new = head_write ? issue_rec : head_rec_reg;
+  wire [REC_W-1:0] next_rec_new = next_write ? issue_rec : next_rec_reg;
+  wire [REC_W-1:0] ahead_rec_new = ahead_write ? issue_rec : ahead_rec;
+  wire [REC_W-1:0] beyond_rec_new = beyond_write ? issue_rec : beyond_rec;
 
   // ==========================================================================
   // Word walk
@@ -293,19 +376,19 @@ module scd_datapath_tag #(
           .now             (now),
           .s_rword_valid   (s_rword_valid),
           .head_exists     (head_exists),
-          .head_first      (rec_first_mem[head_index]),
-          .head_last       (rec_last_mem[head_index]),
-          .head_discard    (head_marked || ((outcome & 1) != 0)),
-          .head_rank       (rec_rank_reg[head_index]),
-          .head_tag        (rec_tag_mem[head_index]),
-          .head_src        (rec_src_mem[head_index]),
+          .head_first      (head_first),
+          .head_last       (head_last),
+          .head_discard    (head_marked_reg || ((outcome & 1) != 0)),
+          .head_rank       (head_rank),
+          .head_tag        (head_tag),
+          .head_src        (head_src),
           .next_exists     (next_exists),
-          .next_first      (rec_first_mem[next_index]),
-          .next_last       (rec_last_mem[next_index]),
-          .next_discard    (next_marked || ((outcome & 2) != 0)),
-          .next_rank       (rec_rank_reg[next_index]),
-          .next_tag        (rec_tag_mem[next_index]),
-          .next_src        (rec_src_mem[next_index]),
+          .next_first      (next_first),
+          .next_last       (next_last),
+          .next_discard    (next_marked_reg || ((outcome & 2) != 0)),
+          .next_rank       (next_rank),
+          .next_tag        (next_tag),
+          .next_src        (next_src),
           .count_prev      (count_reg),
           .late_prev       (late_reg),
           .line_end_prev   (line_end_reg),
@@ -549,9 +632,9 @@ module scd_datapath_tag #(
       late_src_reg  <= late_src;
     end
     if (queue_overflow) begin
-      spill_rank_reg <= rec_rank_reg[head_index];
-      spill_tag_reg  <= rec_tag_mem[head_index];
-      spill_src_reg  <= rec_src_mem[head_index];
+      spill_rank_reg <= head_rank;
+      spill_tag_reg  <= head_tag;
+      spill_src_reg  <= head_src;
     end else if (tag_overflow) begin
       spill_rank_reg <= issue_rank;
       spill_tag_reg  <= issue_tag;
@@ -564,6 +647,46 @@ module scd_datapath_tag #(
       rec_rank_reg[tail_index]  <= issue_rank;
       rec_src_mem[tail_index]   <= issue_src;
       rec_tag_mem[tail_index]   <= issue_tag;
+    end
+  end
+
+  // Head and next record load
+  // The pointers return to zero under reset, so the registers then follow
+  // the first two records.
+  wire head_marked_new = head_write ? issue_discard : (head_marked_reg || ev_head || fault_now);
+  wire next_marked_new = next_write ? issue_discard : (next_marked_reg || ev_next || fault_now);
+  wire ahead_marked_new = ahead_write ? issue_discard :
+      (rec_discard_reg[ahead_index] || ev_ahead || fault_now);
+  wire beyond_marked_new = beyond_write ? issue_discard :
+      (rec_discard_reg[beyond_index] || ev_beyond || fault_now);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_rec_reg    <= first_write ? issue_rec : first_rec;
+      next_rec_reg    <= second_write ? issue_rec : second_rec;
+      head_marked_reg <= 1'b0;
+      next_marked_reg <= 1'b0;
+    end else begin
+      case (ends)
+        2'd0: begin
+          head_rec_reg    <= head_rec_new;
+          next_rec_reg    <= next_rec_new;
+          head_marked_reg <= head_marked_new;
+          next_marked_reg <= next_marked_new;
+        end
+        2'd1: begin
+          head_rec_reg    <= next_rec_new;
+          next_rec_reg    <= ahead_rec_new;
+          head_marked_reg <= next_marked_new;
+          next_marked_reg <= ahead_marked_new;
+        end
+        default: begin
+          head_rec_reg    <= ahead_rec_new;
+          next_rec_reg    <= beyond_rec_new;
+          head_marked_reg <= ahead_marked_new;
+          next_marked_reg <= beyond_marked_new;
+        end
+      endcase
     end
   end
 
