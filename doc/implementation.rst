@@ -155,7 +155,7 @@ Unit                Cells                    Slack, slow   Slack, fast
 ==================  =======================  ============  ============
 ``scd_sched``       250,493                  -57 ps        +891 ps
 ``scd_bank``        51,075                   -44 ps        +509 ps
-``scd_datapath``    147,359 and 10 macros    -63 ps        +849 ps
+``scd_datapath``    112,790 and 25 macros    +302 ps       +771 ps
 ``scd_axi_port``    62,315 and 8 macros      +190 ps       +1,023 ps
 ``scd_dfi``         23,480 and 15 macros     +901 ps       +1,346 ps
 ``scd_err``         41,192                   +551 ps       +787 ps
@@ -164,9 +164,11 @@ Unit                Cells                    Slack, slow   Slack, fast
 
 The rows of ``scd_axi_port`` and ``scd_train`` come from the current tree,
 where each run took about 4 minutes and at most 0.6 GB. The rows of
-``scd_bank``, ``scd_datapath`` and ``scd_sched`` also come from the current
-tree, where the runs took 6 min 29 s, 7 min 46 s and 18 min 12 s, with at
-most 1.0, 0.9 and 1.4 GB. The other rows come from the tree before the
+``scd_bank`` and ``scd_sched`` also come from the current tree, where the
+runs took 6 min 29 s and 18 min 12 s, with at most 1.0 and 1.4 GB. The row
+of ``scd_datapath`` comes from the tree with the record registers of the
+read tag walk (section 7.1), where the run took about 8 min 30 s with at
+most 0.6 GB. The other rows come from the tree before the
 channel halt, which added logic to ``scd_sched`` and ``scd_err``.
 
 On the current tree ``scd_sched`` has 250,493 cells (237,664 on the tree
@@ -215,10 +217,34 @@ from a port. The worst path (43 levels) started at the discard time from
 the error unit (``rd_discard_since``), passed the tag walk
 (``u_tag.u_walk``) and ended at the kind field of the ECC output register
 (``u_rd.out_kind_reg``). No path that started at a register failed. Section
-7.1 gives the changes made since for this path and for the queue, which
-have not been synthesized. On the tree before the channel halt the worst
-path ended at ``fwd_ready`` with +416 ps, and the read word inputs reached
-the same kind field with +605 ps.
+7.1 gives the changes made since for this path and for the queue. On the
+tree before the channel halt the worst path ended at ``fwd_ready`` with
++416 ps, and the read word inputs reached the same kind field with +605 ps.
+
+On the tree with the record registers of the read tag walk,
+``scd_datapath`` has 112,790 cells and 25 macros and closes both corners.
+The worst path at the slow corner (+302.5 ps, 28 levels) starts at a read
+word valid (``s_rword_valid[0]``), passes a copy of the walk and ends at
+the count of the read release queue (``u_tag.u_line.count_reg``). Worst
+hold before clock tree synthesis is +38.9 ps at the slow corner and
++19.3 ps at the fast corner. The timing step of ``make synth`` also
+reports the worst register-to-register path of each corner, which the port
+budgets can hide. The table below gives it for ``scd_datapath``.
+
+======  ============  ======  ==========
+Corner  Slack         Levels  Delay
+======  ============  ======  ==========
+WC      +372.2 ps     43      2,009.8 ps
+BC      +1,470.0 ps   44      977.7 ps
+======  ============  ======  ==========
+
+At the slow corner this path starts at the walk pointer
+(``word_ptr_reg``), passes a buffer tree of five levels and the compares
+with the tail pointer that tell whether the head and next records exist,
+runs through a copy of the walk and ends at the same queue count. Before
+the record registers the walk pointer selected the head and next records
+from the record store, through a buffer tree of ten levels and a select of
+about five, ahead of the walk.
 
 The worst path of ``scd_axi_port`` runs from ``rret_slot`` through the
 bypass decision into ``has_pred_reg``. The R outputs are driven by the R
@@ -273,10 +299,11 @@ The read release queue of ``scd_datapath_tag_line`` keeps its lines in a
 register file behind the RAM wrapper (section 7.1), so the flow's memory
 limit (``SYNTH_MEMORY_MAX_BITS``) is back at 4,096 bits, the size above
 which the wrapper maps an array to macros. The runs above were made with
-the queue in flops and the limit at 10,368 bits. The register-file queue,
-the walk per discard outcome (section 7.1) and the registered discard
-start of the error unit have not been synthesized, so the cell counts and
-the worst paths of ``scd_datapath`` above are those of the flop queue.
+the queue in flops and the limit at 10,368 bits. The ``scd_datapath`` row
+above includes the register-file queue, the walk per discard outcome and
+the record registers (section 7.1). The other ``scd_datapath`` figures of
+this section, and the whole-design run, are those of the flop queue. The
+registered discard start of the error unit has not been synthesized.
 
 5 Bus Direction
 ===============
@@ -478,8 +505,7 @@ is a started burst of a discarded read that breaks off. Both show that the
 run may have been taken one CK early, and the fault drops every line of it.
 The walk carries one more bit for this (``run_held``), and ``run_close``
 joins ``complete`` with one word valid, as the adjacency check that it
-replaces did, so the release decision gains no level. The run hold has not
-been synthesized.
+replaces did, so the release decision gains no level.
 
 The bank unit places at most ``SCD_RD_RUN`` (12) reads in one run, so the
 16 places of the queue hold every held line. A line that finds the queue
@@ -496,6 +522,32 @@ made per phase ahead of the walk, like the window compares. A burst that
 starts directly behind a kept line with the flag set is a GAP of that
 line, and the rank, tag and source of a line that ends in phase 3 are
 registered for the check in the next clock.
+
+The walk reads the head and next records from registers rather than from
+the record store at the walk pointer, so the pointer's select of the
+records is off the walk path. In every clock both registers are loaded
+with the records at the walk pointer of the next clock, which has moved by
+0, 1 or 2 records (``ends``). The candidates are the two registers
+themselves and the records two and three places ahead of the pointer,
+which are read from the store in the clock before, from the pointer
+register alone. A candidate whose slot is written by the issue stage in
+the same clock takes the issue data instead, and under reset the
+registers take the first two records, because the pointers return to
+zero. The discard marks of the two records are carried in the same way,
+with the discards and faults of the clock applied. The registers therefore
+equal the stored records at every clock, which the bound checker asserts,
+and the walk's results and timing are those of the read from the store.
+The table below lists the registers.
+
+===================  ======  ===============================================
+Register             Width   Contents
+===================  ======  ===============================================
+``head_rec_reg``     47      First and last CK, issue time, rank, source
+                             and tag of the head record
+``next_rec_reg``     47      The same fields of the next record
+``head_marked_reg``  1       Discard mark of the head record
+``next_marked_reg``  1       Discard mark of the next record
+===================  ======  ===============================================
 
 7.2 ECC Output Register
 -----------------------
@@ -554,7 +606,7 @@ issue decision.
 --------------------
 
 The read tag walk (``u_tag``) is split into the modules of the table
-below, one per file, each below 600 lines.
+below, one per file, each below 750 lines.
 
 ===========================  ==================================================
 Module                       Content

@@ -177,6 +177,34 @@ if {$shown > 0} {
   }
 }
 
+# Worst register-to-register path of each corner
+# Port paths carry the input and output budgets and can hide these.
+out ""
+out "Worst register-to-register path"
+out ""
+out [format "%-8s %12s %6s %10s" "Corner" "Slack (ps)" "Depth" "Delay (ps)"]
+# A path end is read before the next search, which frees it.
+set reg_details {}
+foreach corner $::env(CORNERS) {
+  set reg_ends [find_timing_paths -path_delay max -scenes $corner \
+    -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+    -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $reg_ends] == 0} {
+    out [format "%-8s %12s" $corner "none"]
+    continue
+  }
+  set path_end [lindex $reg_ends 0]
+  out [format "%-8s %12.1f %6d %10.1f" $corner [get_property $path_end slack] \
+    [path_depth $path_end] [path_delay $path_end]]
+  if {$reg_details eq {}} {
+    lappend reg_details "  [get_full_name [get_property $path_end startpoint]]"
+    lappend reg_details "  [get_full_name [get_property $path_end endpoint]]"
+  }
+}
+foreach line $reg_details {
+  out $line
+}
+
 set report [open $::env(REPORTS_DIR)/synth_timing.txt w]
 puts $report [join $report_lines "\n"]
 close $report
@@ -184,3 +212,7 @@ close $report
 # Full reports of the worst paths beside the summary
 report_checks -path_delay max -scenes $slow_corner -group_path_count $group_limit \
   -endpoint_path_count 1 -fields {fanout} -format full > $::env(REPORTS_DIR)/synth_paths.txt
+report_checks -path_delay max -scenes $slow_corner \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 1 -endpoint_path_count 1 -fields {fanout} -format full \
+  > $::env(REPORTS_DIR)/synth_reg_paths.txt

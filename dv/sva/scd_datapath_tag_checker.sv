@@ -5,7 +5,7 @@
 
 module scd_datapath_tag_checker #(
     parameter TAG_DEPTH = 32,
-    parameter REC_W     = 57
+    parameter REC_W     = 47
 ) (
     input logic                         clk,
     input logic                         rst_n,
