@@ -22,41 +22,80 @@ module scd_tb_apb_master (
   scd_tb_env env;
   int        timeout;
 
+  // ==========================================================================
+  // Pin driver
+  // ==========================================================================
+  // The tasks below are inlined at every call site, and Verilator polls one
+  // flag a clock for each nonblocking assignment of every site. They set
+  // the next pin values and trigger drive instead, so that the pins are
+  // assigned by this one process, in the same time step.
+  logic                       psel_next;
+  logic                       penable_next;
+  logic                       pwrite_next;
+  logic [`SCD_APB_ADDR_W-1:0] paddr_next;
+  logic [31:0]                pwdata_next;
+  logic [3:0]                 pstrb_next;
+  logic [2:0]                 pprot_next;
+  event                       drive;
+
   initial begin
-    env       = scd_tb_env::get();
-    timeout   = 1000;
-    m_psel    = 1'b0;
-    m_penable = 1'b0;
-    m_pwrite  = 1'b0;
-    m_paddr   = '0;
-    m_pwdata  = '0;
-    m_pstrb   = '0;
-    m_pprot   = '0;
+    env          = scd_tb_env::get();
+    timeout      = 1000;
+    psel_next    = 1'b0;
+    penable_next = 1'b0;
+    pwrite_next  = 1'b0;
+    paddr_next   = '0;
+    pwdata_next  = '0;
+    pstrb_next   = '0;
+    pprot_next   = '0;
+    m_psel       = 1'b0;
+    m_penable    = 1'b0;
+    m_pwrite     = 1'b0;
+    m_paddr      = '0;
+    m_pwdata     = '0;
+    m_pstrb      = '0;
+    m_pprot      = '0;
   end
 
+  always @(drive) begin
+    m_psel    <= psel_next;
+    m_penable <= penable_next;
+    m_pwrite  <= pwrite_next;
+    m_paddr   <= paddr_next;
+    m_pwdata  <= pwdata_next;
+    m_pstrb   <= pstrb_next;
+    m_pprot   <= pprot_next;
+  end
+
+  // ==========================================================================
+  // Transfers
+  // ==========================================================================
   task automatic transfer(input bit write, input bit [`SCD_APB_ADDR_W-1:0] addr,
                           input bit [31:0] wdata, output bit [31:0] rdata, output bit slverr);
     int waited;
     @(posedge clk);
-    m_psel    <= 1'b1;
-    m_penable <= 1'b0;
-    m_pwrite  <= write;
-    m_paddr   <= addr;
-    m_pwdata  <= wdata;
-    m_pstrb   <= write ? 4'hF : 4'h0;
-    m_pprot   <= 3'b000;
+    psel_next    = 1'b1;
+    penable_next = 1'b0;
+    pwrite_next  = write;
+    paddr_next   = addr;
+    pwdata_next  = wdata;
+    pstrb_next   = write ? 4'hF : 4'h0;
+    pprot_next   = 3'b000;
+    ->drive;
     @(posedge clk);
-    m_penable <= 1'b1;
+    penable_next = 1'b1;
+    ->drive;
     waited = 0;
     do begin
       @(posedge clk);
       waited++;
       if (waited > timeout) env.error($sformatf("APB: no PREADY within %0d clocks at 0x%03h", timeout, addr));
     end while (!m_pready);
-    rdata  = m_prdata;
-    slverr = m_pslverr;
-    m_psel    <= 1'b0;
-    m_penable <= 1'b0;
+    rdata        = m_prdata;
+    slverr       = m_pslverr;
+    psel_next    = 1'b0;
+    penable_next = 1'b0;
+    ->drive;
   endtask
 
   task automatic write(input bit [`SCD_APB_ADDR_W-1:0] addr, input bit [31:0] data);
