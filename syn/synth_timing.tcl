@@ -123,33 +123,6 @@ foreach corner $::env(CORNERS) {
 }
 
 # ============================================================================
-# Register to register slack per corner
-# ============================================================================
-# The margin target applies to these paths, apart from the port budgets
-out ""
-out [format "%-8s %16s %6s %10s" "Corner" "Reg-reg WNS (ps)" "Depth" "Delay (ps)"]
-set reg_worst {}
-foreach corner $::env(CORNERS) {
-  set reg_ends [find_timing_paths -path_delay max -scenes $corner \
-    -from [all_registers -clock_pins] -to [all_registers -data_pins] \
-    -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
-  if {[llength $reg_ends] == 0} {
-    out [format "%-8s %16s" $corner "none"]
-    continue
-  }
-  set reg_end [lindex $reg_ends 0]
-  out [format "%-8s %16.1f %6d %10.1f" $corner [get_property $reg_end slack] \
-    [path_depth $reg_end] [path_delay $reg_end]]
-  if {$reg_worst eq ""} {
-    set reg_worst [list [get_full_name [get_property $reg_end startpoint]] \
-      [get_full_name [get_property $reg_end endpoint]]]
-  }
-}
-foreach name $reg_worst {
-  out "  $name"
-}
-
-# ============================================================================
 # Worst setup paths by unit
 # ============================================================================
 # Failing endpoints at the slow corner are grouped by the units holding
