@@ -146,67 +146,57 @@ the rank's read mask and hint, so the placement path gains one AND input.
 ===========
 
 Each unit below was synthesized alone at full size on ASAP7 at 2,500 ps
-with ``make synth SYNTH_TOP=<unit> NUM_CORES=2``, before placement. Every
-port has 30 % of the period as input and output delay. The table gives the
-results.
+with ``make synth SYNTH_TOP=<unit> NUM_CORES=1``, before placement, on the
+release tree. Every port has 30 % of the period as input and output delay.
+The margin target is 250 ps of setup slack on register-to-register paths
+at the slow corner and positive slack on paths from and to ports, so the
+table gives both. Slack is in ps.
 
-==================  =======================  ============  ============
-Unit                Cells                    Slack, slow   Slack, fast
-==================  =======================  ============  ============
-``scd_sched``       250,493                  -57 ps        +891 ps
-``scd_bank``        51,075                   -44 ps        +509 ps
-``scd_datapath``    112,790 and 25 macros    +302 ps       +771 ps
-``scd_axi_port``    62,315 and 8 macros      +190 ps       +1,023 ps
-``scd_dfi``         23,480 and 15 macros     +901 ps       +1,346 ps
-``scd_err``         41,192                   +551 ps       +787 ps
-``scd_train``       45,767                   +513 ps       +771 ps
-==================  =======================  ============  ============
+==================  ========================  ========  ========  ==============  ========
+Unit                Cells                     Any path  Any path  Register to     Register
+                                              WC        BC        register WC     to reg.
+                                                                  (levels)        BC
+==================  ========================  ========  ========  ==============  ========
+``scd_sched``       266,386                   +46.2     +916.1    +275.4 (40)     +1,431.9
+``scd_datapath``    112,790 and 25 macros     +302.5    +771.4    +372.2 (43)     +1,470.0
+``scd_axi_port``    61,910 and 8 macros       +189.7    +1,023.2  +622.5 (33)     +1,619.2
+``scd_bank``        59,100                    -101.5    +475.6    +463.7 (31)     +1,527.1
+``scd_train``       45,623                    +428.1    +733.1    +897.7 (34)     +1,729.5
+``scd_err``         41,998                    +529.8    +777.7    +1,545.7 (17)   +2,039.6
+``scd_dfi``         23,480 and 15 macros      +901.3    +1,346.1  +1,613.5 (9)    +2,082.4
+``scd_regs``        17,499                    +694.1    +852.1    +1,779.7 (14)   +2,154.4
+``scd_arb_map``     15,922                    +194.5    +619.1    +1,417.3 (21)   +1,983.8
+``scd_drift``       11,853                    +504.7    +763.0    +1,460.6 (19)   +2,006.9
+``scd_init``        3,255                     +702.8    +863.6    +1,828.5 (12)   +2,184.2
+``scd_refresh_pm``  2,913                     +163.4    +587.9    +1,400.9 (24)   +1,988.7
+``scd_ecc_log``     2,893                     +454.3    +740.5    +1,821.0 (11)   +2,180.5
+``scd_scrub``       2,428                     +715.7    +867.2    +1,977.6 (9)    +2,248.5
+==================  ========================  ========  ========  ==============  ========
 
-The rows of ``scd_axi_port`` and ``scd_train`` come from the current tree,
-where each run took about 4 minutes and at most 0.6 GB. The rows of
-``scd_bank`` and ``scd_sched`` also come from the current tree, where the
-runs took 6 min 29 s and 18 min 12 s, with at most 1.0 and 1.4 GB. The row
-of ``scd_datapath`` comes from the tree with the record registers of the
-read tag walk (section 7.1), where the run took about 8 min 30 s with at
-most 0.6 GB. The other rows come from the tree before the
-channel halt, which added logic to ``scd_sched`` and ``scd_err``.
+Every unit meets the register-to-register margin. Every unit but
+``scd_bank`` has positive slack on its port paths. The runs took from
+about 4 minutes to 18 minutes each, with at most 1.4 GB, and ran four at
+a time on the shared machine.
 
-On the current tree ``scd_sched`` has 250,493 cells (237,664 on the tree
-before the channel halt) and misses the slow corner by 57.1 ps at 3
-endpoints (112.1 ps in all). The worst path (41 levels) starts at the row
-of the inserted request (``s_ins_row``), finds the youngest queued write to
-the same line (``u_queues.u_wrq.u_match_pick``) and ends at the free index
-register of the write queue summary (``u_queues.u_wrq.u_sum``). Every
-failing endpoint is reached from a port, and ``s_ins_row`` is driven by a
-register of ``scd_arb_map`` in the whole design.
+The worst path of ``scd_sched`` at the slow corner runs from the
+``rank_rd_none`` input through the column pick into the column candidate
+register (42 levels), and the worst path into the queues from the row of
+the inserted request (``s_ins_row``) into the line match register of a
+write entry (35 levels, +101.8 ps). The free entry offered to the arbiter
+and the watermark count of the write queue are registered (section 9), so
+``s_ins_row`` no longer reaches the free index register, which missed by
+57.1 ps before. The port preference of the read pick (section 9) added
+about 16,000 cells.
 
-On the tree before the channel halt the worst path of ``scd_sched`` ran
-from ``rank_hold`` through the column pick into ``m_cas_col`` (39 levels)
-with +125 ps. With the bus direction logic of
-section 5 the scheduler first missed the slow corner by 14.4 ps, from
-``rank_hold`` through the precharge pick and from ``bank_open`` through the
-auto-precharge choice into ``m_cas_ap``. Both paths are cut by a register:
-the precharge pick reads the rank hold of the previous clock (section 1),
-and the auto-precharge flags of every bank are registered beside the column
-pick (``cas_ap_bank_reg``). The precharge pick path now has +219 ps.
-
-``scd_bank`` misses the slow corner on the tree before the next-clock ready
-hints (section 3) by 43.9 ps at 33 endpoints (1,435.5 ps in all). The worst
-path (27 levels) starts at a maintenance bank input (``mnt_ba[2]``, from
-``scd_init``), passes the command placement (``u_place``) and the activate
-load values of the timer lanes (``u_timing.u_lanes``) and ends at a timer
-register of bank 0. The other 31 failing registers are also bank timers,
-and the last endpoint is the ``act_accept`` output (-32.0 ps). With the
-next-clock ready hints the unit has 59,100 cells, and only two endpoints
-fail, by at most 101.5 ps: the feed-through from the maintenance bank
-group input (``mnt_bg[1]``) to the ``act_accept`` output (19 levels), which
-gets 40 % of the period between the two port delays. These paths start at
-a port with 30 % of the period as input delay. In the whole-design
-synthesis below, on the tree before the next-clock hints, every path from
-``scd_init`` into the bank unit has at least +416.4 ps and every path into
-the scheduler at least +355.6 ps. The whole design has not been
-synthesized with the next-clock hints, and the unit has not been
-synthesized with a smaller input budget.
+``scd_bank`` fails at two endpoints, by at most 101.5 ps, on the
+feed-through from the maintenance bank group input (``mnt_bg[1]``) to the
+``act_accept`` output (19 levels), which gets 40 % of the period between
+the two port delays. A version that placed every maintenance request from
+a copy registered in the previous clock removed the feed-through and
+closed the unit (+232.3 ps on port paths, +488.6 ps register to register),
+but with it the top-level test ``alert_init_mrs`` failed (after a CA parity
+error on an MRS of the power-up sequence, an MR5 reached rank 0 where MR0
+was due), so it is not in the release.
 
 ``scd_datapath`` had grown from 108,314 cells on the tree before the
 channel halt to 147,359 on the tree with the release queue in flops. The
@@ -294,6 +284,21 @@ from that redo queue head through the bank unit's placement and the
 scheduler's issue into the write queue's pending count. Worst hold before
 clock tree synthesis is +35.9 ps at the slow corner and +14.9 ps at the
 fast corner.
+
+A second whole-design run (``make synth NUM_CORES=4``, about 45 minutes of
+synthesis beside unit runs) was made on a tree with the register-file
+release queue, the registered discard start and the write queue changes
+of section 9, but also with the registered maintenance copies of
+``scd_bank`` that the release does not have, and before the port
+preference of the read pick and the tag record registers. It gave 838,226
+cells and 72 macros (120,576.9 um2) with +65.9 ps at the slow corner and
++964.3 ps at the fast corner. Its worst path (52 levels) starts at the
+tFAW history pointer of a rank in ``scd_bank`` (``faw_ptr_reg``), runs
+through the activate legality and the accepts into the scheduler and ends
+at the merge count of ``u_sched.u_issue.u_merge``. The read release queue
+count was next (+86.5 ps, 48 levels, from the walk pointer), which the
+tag record registers of section 7.1 address. The bank to scheduler path
+is not yet cut.
 
 The read release queue of ``scd_datapath_tag_line`` keeps its lines in a
 register file behind the RAM wrapper (section 7.1), so the flow's memory

@@ -210,33 +210,42 @@ equivalent, none waived
 
 ### Synthesis
 
+`make synth SYNTH_TOP=<unit>` synthesizes one unit alone at full size on
+ASAP7 at 2,500 ps, before placement, with 30 % of the period as input and
+output delay on every port. On the release tree every unit has at least
+250 ps of register-to-register setup slack at the slow corner, the
+margin target. Port paths close in every unit but `scd_bank`, whose
+feed-through from the maintenance bank group input to `act_accept` misses
+by 101.5 ps (`target:unit_synth_slack` in the known issues).
+
+| Unit | Cells | Any path, slow / fast (ps) | Register to register, slow / fast (ps) |
+|---|---|---|---|
+| scd_sched | 266,386 | +46.2 / +916.1 | +275.4 / +1,431.9 |
+| scd_datapath | 112,790 and 25 register file macros | +302.5 / +771.4 | +372.2 / +1,470.0 |
+| scd_axi_port | 61,910 and 8 register file macros | +189.7 / +1,023.2 | +622.5 / +1,619.2 |
+| scd_bank | 59,100 | -101.5 / +475.6 | +463.7 / +1,527.1 |
+| scd_train | 45,623 | +428.1 / +733.1 | +897.7 / +1,729.5 |
+| scd_err | 41,998 | +529.8 / +777.7 | +1,545.7 / +2,039.6 |
+| scd_dfi | 23,480 and 15 register file macros | +901.3 / +1,346.1 | +1,613.5 / +2,082.4 |
+| scd_regs | 17,499 | +694.1 / +852.1 | +1,779.7 / +2,154.4 |
+| scd_arb_map | 15,922 | +194.5 / +619.1 | +1,417.3 / +1,983.8 |
+| scd_drift | 11,853 | +504.7 / +763.0 | +1,460.6 / +2,006.9 |
+| scd_init | 3,255 | +702.8 / +863.6 | +1,828.5 / +2,184.2 |
+| scd_refresh_pm | 2,913 | +163.4 / +587.9 | +1,400.9 / +1,988.7 |
+| scd_ecc_log | 2,893 | +454.3 / +740.5 | +1,821.0 / +2,180.5 |
+| scd_scrub | 2,428 | +715.7 / +867.2 | +1,977.6 / +2,248.5 |
+
 `make synth` of the whole design at full size (two ranks, 64 read and 48
-write entries) on ASAP7 at 2,500 ps, before placement, gives 860,002
-standard cells and 57 RAM macros (122,870.8 um2) with +88.6 ps of setup
-slack at the slow corner and +964.3 ps at the fast corner, and +35.9 ps
-and +14.9 ps of hold. It was run on the tree with the read run limit,
-before the release queue of the read tag walk became an `scd_fifo`, the
-training and drift halt and the next-clock ready hints (114 min, NUM_CORES=2,
-shared machine). The worst path runs from the walk pointer of the read tag
-records into the count of the read release queue (50 levels). Each module
-above 2,000 gate equivalents is mapped on its own, and every port has 30 %
-of the period as input and output delay.
-
-`make synth SYNTH_TOP=<unit>` gives the following for each unit alone,
-with the same constraints. The three negative figures are paths from an
-input port, which close in the whole design (`target:unit_synth_slack` in
-the known issues).
-
-| Unit | Cells | Setup slack, slow corner | Setup slack, fast corner | Tree |
-|---|---|---|---|---|
-| scd_sched | 250,493 | -57 ps | +891 ps | as the whole design |
-| scd_bank | 51,075 | -44 ps | +509 ps | as the whole design |
-| scd_bank | 59,100 | -101.5 ps | +475.6 ps | with the next-clock ready hints |
-| scd_datapath | 147,359 and 10 register file macros | -63 ps | +849 ps | as the whole design |
-| scd_axi_port | 62,315 and 8 register file macros | +190 ps | +1,023 ps | before the read run limit |
-| scd_err | 41,192 | +551 ps | +787 ps | before the channel halt |
-| scd_train | 45,767 | +513 ps | +771 ps | before the read run limit |
-| scd_dfi | 23,480 and 15 register file macros | +901 ps | +1,346 ps | before the channel halt |
+write entries) has not been run on the release tree. Its last run, on a
+tree with the register-file release queue but also with a bank unit
+change that the release does not have and without the port preference
+and the tag record registers, gave 838,226 standard cells and 72 RAM
+macros (120,576.9 um2) with +65.9 ps of setup slack at the slow corner
+and +964.3 ps at the fast corner. Its worst path (52 levels) runs from the
+tFAW history pointer of `scd_bank` through the accepts into the merge
+count of the scheduler, which misses the 250 ps margin. Each module above
+2,000 gate equivalents is mapped on its own. `doc/implementation.rst`,
+section 4, gives the paths.
 
 ### Layout
 
