@@ -1222,10 +1222,10 @@ Module                     Content
 ``scd_sched_wrq_sum``      Write queue status, watermark count, failed merge
                            reads and free entry
 ``scd_sched_queue_banks``  Hit, miss and late bank summaries of one queue
-``scd_sched_queue_pick``   Column, activate and precharge pickers of the
-                           write queue
-``scd_sched_rdq_pick``     Column, activate and precharge pickers of the read
-                           queue, with the port preference
+``scd_sched_queue_pick``   Column, activate and precharge pickers of a
+                           queue
+``scd_sched_rdq_pick``     Pick order of the read queue with the port
+                           preference, ahead of its queue pickers
 ``scd_sched_share``        Read entries held per port, service credits and
                            preferred port
 ``scd_sched_pick``         Four-level oldest or youngest picker
@@ -1254,7 +1254,9 @@ multiplexer per row, which puts the entries of the preferred port ahead of
 the others unless the row entry is late. The port of each entry, the
 preference and the late marks are registers, so the changed matrix is ready
 before the requests of the pick and adds no logic between them and the
-grant. Its area has not been measured by synthesis.
+grant. The port preference and the share counts took the scheduler from
+249,936 to 266,386 cells (``make synth SYNTH_TOP=scd_sched`` on the tree
+before them and on the release tree).
 
 10 Drift Traffic Hold
 =====================

@@ -434,21 +434,21 @@ counts. ``qos_weights_burst`` also requires that at least 95 percent of the
 grants find all four ports waiting, so that its shares measure the weights
 rather than the stimulus.
 
-``qos_weights`` is listed in ``dv/known_issues.txt``. Its single-line reads
-do not keep the arbiter saturated, so its shares rest on the read queue
-quota and the port preference of the read pick. The probe counts of its
-default-build run (seed 73) on the tree where a port at its quota was held
-while another active port was under its own are given in the following
-table. The 8,000 lines took 17,209 clocks, near the tFAW bound, and 2,184
-of 8,024 grants found all four ports waiting.
+The single-line reads of ``qos_weights`` do not keep the arbiter
+saturated, so its shares rest on the read queue quota and the port
+preference of the read pick. The probe counts of its default-build run
+(seed 73, ``run_tests.sh all`` on the release tree before the tag record
+registers) are given in the following table. The 8,000 lines took 17,165
+clocks, near the tFAW bound, 2,948 of 8,004 grant clocks found all four
+ports waiting, and no read was granted against the quota.
 
 ====  ======  ======  =================  =============  ===========
 Port  Weight  Share   Line at arbiter    Entries held   Reads open
 ====  ======  ======  =================  =============  ===========
-0     1       8.5 %   100.0 % of clocks  6.0            30.5
-1     2       14.8 %  98.9 % of clocks   9.9            28.4
-2     4       26.6 %  48.1 % of clocks   15.9           23.6
-3     8       50.1 %  26.1 % of clocks   14.5           21.4
+0     1       7.05 %  100.0 % of clocks  5.1            31.0
+1     2       13.90 % 99.7 % of clocks   9.1            28.8
+2     4       26.78 % 61.7 % of clocks   16.2           24.6
+3     8       52.27 % 26.7 % of clocks   15.4           22.1
 ====  ======  ======  =================  =============  ===========
 
 ``qos_weights_equal`` runs the traffic of ``qos_weights`` with every weight

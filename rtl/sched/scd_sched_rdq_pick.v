@@ -54,55 +54,27 @@ module scd_sched_rdq_pick #(
   // ==========================================================================
   // Pickers
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */  // fields come from the grant vectors
-  wire [`SCD_IDX_W-1:0] act_index;
-  wire [`SCD_IDX_W-1:0] pre_index;
-  wire [           1:0] act_level;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  scd_sched_pick #(
-      .ENTRIES (ENTRIES),
-      .YOUNGEST(0)
-  ) u_cas_pick (
-      .request(cas_req),
-      .level3 (late),
-      .level2 (urgent),
-      .level1 ({ENTRIES{1'b1}}),
-      .older  (ahead),
-      .grant  (cas_grant),
-      .found  (cas_found),
-      .level  (cas_level),
-      .index  (cas_index)
-  );
-
-  scd_sched_pick #(
-      .ENTRIES (ENTRIES),
-      .YOUNGEST(0)
-  ) u_act_pick (
-      .request(act_req),
-      .level3 (late),
-      .level2 (urgent),
-      .level1 ({ENTRIES{queue_preferred}}),
-      .older  (ahead),
-      .grant  (act_grant),
-      .found  (act_found),
-      .level  (act_level),
-      .index  (act_index)
-  );
-
-  scd_sched_pick #(
-      .ENTRIES (ENTRIES),
-      .YOUNGEST(0)
-  ) u_pre_pick (
-      .request(pre_req),
-      .level3 (late),
-      .level2 (urgent),
-      .level1 ({ENTRIES{queue_preferred}}),
-      .older  (ahead),
-      .grant  (pre_grant),
-      .found  (pre_found),
-      .level  (pre_level),
-      .index  (pre_index)
+  scd_sched_queue_pick #(
+      .ENTRIES(ENTRIES)
+  ) u_pick (
+      .late           (late),
+      .urgent         (urgent),
+      .queue_preferred(queue_preferred),
+      .older          (ahead),
+      .cas_req        (cas_req),
+      .cas_level2     (urgent),
+      .cas_level1     ({ENTRIES{1'b1}}),
+      .cas_grant      (cas_grant),
+      .cas_found      (cas_found),
+      .cas_level      (cas_level),
+      .cas_index      (cas_index),
+      .act_req        (act_req),
+      .act_grant      (act_grant),
+      .act_found      (act_found),
+      .pre_req        (pre_req),
+      .pre_grant      (pre_grant),
+      .pre_found      (pre_found),
+      .pre_level      (pre_level)
   );
 
 endmodule

@@ -10,8 +10,10 @@ First release of Scolecite-DMC, a DDR4-3200 memory controller for one
 
 - Four AXI4 ports with 256-bit data, 32 reads and 32 writes outstanding
   each, reads returned in per-ID order, illegal bursts answered with SLVERR.
-- QoS arbiter with per-port weights and an urgent bypass, programmable
-  address map with bank XOR.
+- QoS with per-port weights at the arbiter's round robin, at a read queue
+  quota and at the read pick, which prefers the port furthest behind its
+  weighted share among reads of equal standing; an urgent bypass; a
+  programmable address map with bank XOR.
 - Scheduler with 64 read and 48 write entries: first-ready oldest-first,
   age cap, open page with timeout, write drain watermarks, same-line
   ordering and write-to-read forwarding.
@@ -39,17 +41,20 @@ First release of Scolecite-DMC, a DDR4-3200 memory controller for one
 
 ### Limits of this release
 
-- Random 2:1 traffic on one rank reaches 42.9 % of the data bus against
-  the 55 % target (`target_random`); tFAW bounds it at 47.1 %.
-- Weighted shares of the arbiter hold for saturating bursts
-  (`qos_weights_burst`) but not for single-line reads that do not keep the
-  ports waiting (`qos_weights`).
-- `dev_halt_train` fails its case of CTRL.INIT_START in the VREF step of
-  training, where STATUS.TRAIN_BUSY or TRAIN_DONE is not clear as the
-  restart initializes; the cause is not yet found.
+- Random 2:1 traffic on one rank reaches about 43 % of the data bus
+  against the 55 % target (`target_random`); tFAW bounds it at 47.1 %.
+- An apply that raises a DRAM timing under traffic does not wait for the
+  running bank timers, so the first commands after it can follow earlier
+  ones by the old value; `reg_apply` fails its list seed in the minimal
+  build on this.
+- `scd_bank` synthesized alone misses the port-to-port budget on the
+  feed-through from the maintenance bank group input to `act_accept`, and
+  the whole design has not been synthesized on the release tree; its last
+  run had +65.9 ps at the slow corner.
 - The software recovery halts and re-initializes the whole channel, so
   memory content of both ranks is lost.
-- The whole design is synthesized but not laid out; units are laid out one
-  by one, and several are layout misses (README, Release 1.0).
+- The whole design is not laid out; units are laid out one by one, and
+  several are layout misses (README, Release 1.0).
+- `bash .ci/run` takes more than an hour on two cores.
 
 `dv/known_issues.txt` lists every miss and open check with its reason.

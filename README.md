@@ -26,7 +26,7 @@ RTL is Verilog-2005, and the testbench is SystemVerilog.
 | Feature | State |
 |---|---|
 | Four AXI4 ports, 256-bit data, 32 reads and 32 writes outstanding each, reads returned in per-ID order | built |
-| QoS arbiter with per-port weights, urgent bypass, programmable address map with bank XOR | built |
+| QoS with per-port weights at the arbiter, the read queue and the read pick, urgent bypass, programmable address map with bank XOR | built |
 | Scheduler with 64 read and 48 write entries, first-ready oldest-first, age cap, open page with timeout, write drain watermarks, same-line ordering and write-to-read forwarding | built |
 | Bank timing for every DDR4 timing register, bank groups, tFAW, rank switch gaps, 2N gear-down, the 5-CK write burst with write CRC | built |
 | Refresh with postponement and pull-in, 2x and 4x fine-granularity refresh, ZQCS, power-down, self-refresh | built |
@@ -316,8 +316,9 @@ and weaknesses of this release are:
 | Item | Kind | State |
 |---|---|---|
 | Random 2:1 traffic at 55 % of the data bus (`target_random`) | target miss | 43 %, bounded by tFAW at 47.1 % |
-| Weighted shares with single-line reads (`qos_weights`) | failing test | shares follow read queue occupancy, two arbiter changes tried; `qos_weights_burst` passes |
-| Unit synthesis with 30 % port budgets (`scd_sched`, `scd_bank`, `scd_datapath`) | target miss | paths from input ports miss by 44 to 102 ps alone and close in the whole design |
+| Apply of a larger DRAM timing under traffic (`reg_apply`, minimal build, seed 56) | failing test | the first commands after the apply can follow earlier ones by the old value |
+| Unit synthesis with 30 % port budgets (`scd_bank`) | target miss | the feed-through from `mnt_bg` to `act_accept` misses by 101.5 ps |
+| Whole-design synthesis with 250 ps of margin | not run on the release tree | +65.9 ps on the last run, worst path from `scd_bank` into the scheduler's merge count |
 | Layout of `scd_dfi`, `scd_err`, `scd_arb_map`, `scd_train` and the units not placed | layout miss | see Layout |
 | CI on two cores within 60 minutes (`bash .ci/run`) | miss | 76 min 37 s on two pinned cores |
 | SCH0.AGE_CAP 64 | weakness | 34.9 % of the bus on random traffic |
