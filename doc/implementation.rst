@@ -285,6 +285,33 @@ scheduler's issue into the write queue's pending count. Worst hold before
 clock tree synthesis is +35.9 ps at the slow corner and +14.9 ps at the
 fast corner.
 
+The release tree before the tag record registers of section 7.1 was
+synthesized whole with ``make synth NUM_CORES=3`` (50 minutes of
+synthesis at 3.7 GB, beside unit runs and simulations). The table below
+gives the result and the worst path between units.
+
+==================  =======================  ============  ============
+Design              Cells                    Slack, slow   Slack, fast
+==================  =======================  ============  ============
+``scd_top``         854,107 and 72 macros    +11.3 ps      +964.3 ps
+==================  =======================  ============  ============
+
+=================  =================  ==========  =========  ======
+From               To                 Endpoints   Slack      Levels
+=================  =================  ==========  =========  ======
+``u_datapath``     ``u_datapath``     148         +11.3 ps   49
+``u_init``         ``u_bank``         692         +405.6 ps  42
+``u_sched``        ``u_sched``        48          +415.4 ps  36
+``u_init``         ``u_sched``        112         +425.1 ps  46
+=================  =================  ==========  =========  ======
+
+The worst path runs from the walk pointer of the read tag records into the
+count of the read release queue, which the tag record registers cut
+(+372.2 ps register to register in ``scd_datapath`` alone). Hold before
+clock tree synthesis is +35.9 ps at the slow corner and +14.9 ps at the
+fast corner. The whole design has not been synthesized with the tag record
+registers.
+
 A second whole-design run (``make synth NUM_CORES=4``, about 45 minutes of
 synthesis beside unit runs) was made on a tree with the register-file
 release queue, the registered discard start and the write queue changes

@@ -236,14 +236,17 @@ by 101.5 ps (`target:unit_synth_slack` in the known issues).
 | scd_scrub | 2,428 | +715.7 / +867.2 | +1,977.6 / +2,248.5 |
 
 `make synth` of the whole design at full size (two ranks, 64 read and 48
-write entries) has not been run on the release tree. Its last run, on a
-tree with the register-file release queue but also with a bank unit
-change that the release does not have and without the port preference
-and the tag record registers, gave 838,226 standard cells and 72 RAM
-macros (120,576.9 um2) with +65.9 ps of setup slack at the slow corner
-and +964.3 ps at the fast corner. Its worst path (52 levels) runs from the
-tFAW history pointer of `scd_bank` through the accepts into the merge
-count of the scheduler, which misses the 250 ps margin. Each module above
+write entries) on the release tree before the tag record registers of the
+read tag walk (`NUM_CORES=3`, 50 minutes of synthesis, 3.7 GB) gave
+854,107 standard cells and 72 RAM macros (122,128.7 um2) with +11.3 ps of
+setup slack at the slow corner and +964.3 ps at the fast corner, and
++35.9 ps and +14.9 ps of hold. Its worst path (49 levels) runs from the
+walk pointer of the read tag records into the count of the read release
+queue, the path that the tag record registers cut (+372.2 ps in
+`scd_datapath` alone). Every other path of the design has at least
++405.6 ps, the next being from the redo queue of `scd_init` into the bank
+timers. The whole design has not been synthesized with the tag record
+registers, so the 250 ps margin is not shown for it. Each module above
 2,000 gate equivalents is mapped on its own. `doc/implementation.rst`,
 section 4, gives the paths.
 
@@ -318,7 +321,7 @@ and weaknesses of this release are:
 | Random 2:1 traffic at 55 % of the data bus (`target_random`) | target miss | 43 %, bounded by tFAW at 47.1 % |
 | Apply of a larger DRAM timing under traffic (`reg_apply`, minimal build, seed 56) | failing test | the first commands after the apply can follow earlier ones by the old value |
 | Unit synthesis with 30 % port budgets (`scd_bank`) | target miss | the feed-through from `mnt_bg` to `act_accept` misses by 101.5 ps |
-| Whole-design synthesis with 250 ps of margin | not run on the release tree | +65.9 ps on the last run, worst path from `scd_bank` into the scheduler's merge count |
+| Whole-design synthesis with 250 ps of margin | not shown | +11.3 ps before the tag record registers, on the path they cut; every other path at least +405.6 ps |
 | Layout of `scd_dfi`, `scd_err`, `scd_arb_map`, `scd_train` and the units not placed | layout miss | see Layout |
 | CI on two cores within 60 minutes (`bash .ci/run`) | miss | 76 min 37 s on two pinned cores |
 | SCH0.AGE_CAP 64 | weakness | 34.9 % of the bus on random traffic |
