@@ -89,17 +89,17 @@ them.
 
 ### Targets
 
-The targets were measured by `make test` in the default build with 8 Gb
-x8 DDR4-3200 timings on one rank and the scheduler's reset settings,
-unless the row says otherwise.
+The targets were measured by `make test` in the two-core CI run below, in
+the default build with 8 Gb x8 DDR4-3200 timings on one rank and the
+scheduler's reset settings, unless the row says otherwise.
 
 | Target | Required | Measured | Test |
 |---|---|---|---|
-| Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 92.7 % in a steady-state window with 7 REF issued and 6 due, in both builds | `target_stream` |
-| Random lines, 2:1 read to write, data bus use | at least 55 % | 43.1 % in both builds, a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
+| Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 92.5 % in a steady-state window with 7 REF issued and 6 due, in both builds | `target_stream` |
+| Random lines, 2:1 read to write, data bus use | at least 55 % | 43.4 % in the default build and 43.0 % in the minimal build, a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
 | Idle page-hit read, first R beat beyond CL | at most 12 clocks | 11.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
 | Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 594 of 594 delays within 2 taps and 54 of 54 devices within one step, in both builds | `train_accuracy` |
-| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 1.1 % (45.3 % clean, 44.8 % with 9 faults); two ranks: 6.7 % (60.3 % clean, 56.3 % with 12 faults); no mismatch | `alert_accept_1rank`, `alert_accept_2rank` |
+| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 5.2 % (46.8 % clean, 44.4 % with 11 faults); two ranks: 5.3 % (61.5 % clean, 58.2 % with 15 faults); no mismatch | `alert_accept_1rank`, `alert_accept_2rank` |
 
 The random-traffic figure is bounded by tFAW: every random line needs its
 own activate, and four activates per tFAW allow at most 16/34 = 47.1 % of
@@ -108,34 +108,25 @@ cause.
 
 ### Tests and Coverage
 
-`make test` builds 15 unit testbenches and makes 144 runs of 95 top-level
-tests over both builds. Its run in `bash .ci/run` (CI=true, empty HOME,
-clean clone, eight shared cores beside other builds) passed every unit
-test and 140 top-level runs in 41 min wall and 192 CPU-minutes. The four
-failing runs are listed in the known issues: `qos_weights` (32
-single-line reads per port do not keep the ports waiting at the arbiter,
-so the shares follow read queue occupancy; `qos_weights_burst` keeps them
-waiting and passes) and `dev_halt_train`, each in both builds;
-`dev_halt_train` has since been fixed (below).
-`soak_short` runs two ranks with every feature on through 56 injected
-faults of nine kinds with no mismatch. `make coverage` after that run
-measured 94.4 % of the RTL's line points (4,886 of 5,174) and 98.2 % of
-its branch points (1,630 of 1,660), and all 69 cover points of the test
-plan hit.
+`make test` builds 15 unit testbenches and makes 150 runs of 98 top-level
+tests over both builds. Its run in the two-core `bash .ci/run` below
+passed every unit test and 149 top-level runs in 22 min 23 s wall (1,518
+CPU-seconds of builds and 1,152 of runs). The failing run is listed in the
+known issues: `reg_apply` in the minimal build at its list seed, where the
+bank unit's rules checker finds a command after an apply that raised tRC
+closer than the new value to one placed before the apply.
+`qos_weights` passes in both builds (7.05, 13.90, 26.78 and 52.27 % of
+the lines for weights 1, 2, 4 and 8 in the default build).
+`soak_short` runs two ranks with every feature on through injected faults
+of nine kinds with no mismatch. `make coverage` after that run measured
+94.6 % of the RTL's line points (5,071 of 5,360) and 98.1 % of its branch
+points (1,715 of 1,748), and all 69 cover points of the test plan hit.
 
 `make soak` runs `soak_long` at seeds 1 to 8 (3,000 requests a port, two
 ranks, every fault kind). Its last run passed every seed (133,500 to
 150,700 clocks, 13,024 requests and 17,030 to 17,350 lines checked each,
 no data mismatch), on the tree before the PROBE clear of a training stop
 and the changes that followed it.
-
-After that run, a halt was made to wait for training and drift to end
-before it restarts initialization, and the refresh unit drops a sequence
-left waiting by a halt when the re-initialization starts. On that tree
-`dev_halt_train` passes in both builds, as do `dev_rd_fatal`,
-`dev_alert_stuck`, `reset_mid_traffic`, `power_down_self_refresh` and
-`refresh_postpone_1x`, with `dev_halt_drift`, `dev_replay_limit`,
-`drift_train_stop` and `soak_short` in the default build.
 
 `bash .ci/run` on two cores (tree 72a1044, clean clone, CI=true, empty
 HOME, JOBS=2, `taskset -c 0,1` on two pinned cores of the shared 8-core
