@@ -196,7 +196,10 @@ a copy registered in the previous clock removed the feed-through and
 closed the unit (+232.3 ps on port paths, +488.6 ps register to register),
 but with it the top-level test ``alert_init_mrs`` failed (after a CA parity
 error on an MRS of the power-up sequence, an MR5 reached rank 0 where MR0
-was due), so it is not in the release.
+was due), so it is not in the release. A trace showed the copies placing
+the power-up sequence at half its rate, which moved the parity freeze
+ahead of the MR0 of rank 0, and the testbench's DDR4 model accepting a
+restart only on the rank that saw the parity error.
 
 ``scd_datapath`` had grown from 108,314 cells on the tree before the
 channel halt to 147,359 on the tree with the release queue in flops. The
