@@ -288,6 +288,32 @@ scheduler's issue into the write queue's pending count. Worst hold before
 clock tree synthesis is +35.9 ps at the slow corner and +14.9 ps at the
 fast corner.
 
+The release tree was synthesized whole with ``make synth NUM_CORES=4``
+(29 minutes of synthesis at 3.7 GB). The table below gives the result and
+the worst path between units.
+
+==================  =======================  ============  ============
+Design              Cells                    Slack, slow   Slack, fast
+==================  =======================  ============  ============
+``scd_top``         854,958 and 72 macros    +351.9 ps     +964.3 ps
+==================  =======================  ============  ============
+
+=================  =================  ==========  =========  ======
+From               To                 Endpoints   Slack      Levels
+=================  =================  ==========  =========  ======
+``u_datapath``     ``u_datapath``     64          +351.9 ps  45
+``u_init``         ``u_bank``         776         +405.6 ps  42
+``u_sched``        ``u_sched``        48          +415.4 ps  36
+``u_init``         ``u_sched``        112         +425.1 ps  46
+=================  =================  ==========  =========  ======
+
+The worst path starts at the walk pointer of the read tag records and
+ends at the read done flag of the output stage (``u_rd.rd_done_valid``),
+and it is also the worst register-to-register path (+1,472.9 ps at the
+fast corner). Hold before clock tree synthesis is +35.9 ps at the slow
+corner and +14.9 ps at the fast corner, and the cells and macros take
+122,249.3 um2. The design meets the 250 ps margin before placement.
+
 The release tree before the tag record registers of section 7.1 was
 synthesized whole with ``make synth NUM_CORES=3`` (50 minutes of
 synthesis at 3.7 GB, beside unit runs and simulations). The table below

@@ -48,14 +48,11 @@ First release of Scolecite-DMC, a DDR4-3200 memory controller for one
   ones by the old value; `reg_apply` fails its list seed in the minimal
   build on this.
 - `scd_bank` synthesized alone misses the port-to-port budget on the
-  feed-through from the maintenance bank group input to `act_accept`. The
-  whole design was synthesized before the tag record registers of the read
-  tag walk, with +11.3 ps at the slow corner on the path they cut, and not
-  since.
+  feed-through from the maintenance bank group input to `act_accept`; the
+  whole design closes with +351.9 ps.
 - The software recovery halts and re-initializes the whole channel, so
   memory content of both ranks is lost.
 - The whole design is not laid out; units are laid out one by one, and
   several are layout misses (README, Release 1.0).
-- `bash .ci/run` takes more than an hour on two cores.
 
 `dv/known_issues.txt` lists every miss and open check with its reason.

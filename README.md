@@ -128,19 +128,22 @@ ranks, every fault kind). Its last run passed every seed (133,500 to
 no data mismatch), on the tree before the PROBE clear of a training stop
 and the changes that followed it.
 
-`bash .ci/run` on two cores (tree 72a1044, clean clone, CI=true, empty
-HOME, JOBS=2, `taskset -c 0,1` on two pinned cores of the shared 8-core
-machine with other work on the rest) passed in 76 min 37 s wall, against
-the 60 minutes aimed at. The targets took the times below.
+`bash .ci/run` on two cores (tree 0f9c583, clean clone, CI=true, empty
+HOME, `taskset -c 0,1` on two pinned cores of the shared 8-core machine
+with other work on the rest) passed in 53 min 23 s wall, within the 60
+minutes aimed at. The targets took the times below. The tree that followed
+changed the read queue pick into an instance of the common queue pickers
+with the same logic, and all 15 unit tests and mutants M107, M27 and M89
+were run on it.
 
 | Target | Wall | Result |
 |---|---|---|
-| `make lint` | 51 s | pass |
-| `make elab` | 49 s | pass |
-| `make test` | 43 min 10 s | 157 passed, `qos_weights` failing in both builds as listed |
-| `make coverage` | 3 s | 94.4 % lines, 98.2 % branches, 69 of 69 cover points |
-| `make mutants` | 26 min 21 s | 90 killed, 10 proved equivalent |
-| `make formal` | 5 min 22 s | six tasks pass |
+| `make lint` | 32 s | pass |
+| `make elab` | 28 s | pass |
+| `make test` | 22 min 23 s | 164 passed, `reg_apply` failing in the minimal build as listed |
+| `make coverage` | 4 s | 94.6 % lines, 98.1 % branches, 69 of 69 cover points |
+| `make mutants` | 24 min 7 s | 92 killed, 10 proved equivalent |
+| `make formal` | 5 min 48 s | six tasks pass |
 
 ### Proofs
 
@@ -192,12 +195,12 @@ top-level simulations.
 
 ### Mutants
 
-`dv/mutants/mutants.tsv` holds 100 deliberate test bugs, one line each,
+`dv/mutants/mutants.tsv` holds 102 deliberate test bugs, one line each,
 spread over every unit. `make mutants` applies each to a copy of the RTL
-and runs its unit test; in the CI run 90 were killed and the Yosys
-equivalence passes of `dv/mutants/equiv.sh` proved the other 10
-equivalent, none waived
-(`doc/verification.rst`, section 7, gives each row's result).
+and runs its unit test; in the two-core CI run 92 were killed and the
+Yosys equivalence passes of `dv/mutants/equiv.sh` proved the other 10
+equivalent, none waived (`doc/verification.rst`, section 7, gives each
+row's result).
 
 ### Synthesis
 
@@ -227,19 +230,15 @@ by 101.5 ps (`target:unit_synth_slack` in the known issues).
 | scd_scrub | 2,428 | +715.7 / +867.2 | +1,977.6 / +2,248.5 |
 
 `make synth` of the whole design at full size (two ranks, 64 read and 48
-write entries) on the release tree before the tag record registers of the
-read tag walk (`NUM_CORES=3`, 50 minutes of synthesis, 3.7 GB) gave
-854,107 standard cells and 72 RAM macros (122,128.7 um2) with +11.3 ps of
-setup slack at the slow corner and +964.3 ps at the fast corner, and
-+35.9 ps and +14.9 ps of hold. Its worst path (49 levels) runs from the
-walk pointer of the read tag records into the count of the read release
-queue, the path that the tag record registers cut (+372.2 ps in
-`scd_datapath` alone). Every other path of the design has at least
-+405.6 ps, the next being from the redo queue of `scd_init` into the bank
-timers. The whole design has not been synthesized with the tag record
-registers, so the 250 ps margin is not shown for it. Each module above
-2,000 gate equivalents is mapped on its own. `doc/implementation.rst`,
-section 4, gives the paths.
+write entries) on the release tree (NUM_CORES=4, 29 minutes of synthesis
+at 3.7 GB) gives 854,958 standard cells and 72 RAM macros (122,249.3 um2)
+with +351.9 ps of setup slack at the slow corner, above the 250 ps margin,
+and +964.3 ps at the fast corner, and +35.9 ps and +14.9 ps of hold. Its
+worst path (45 levels) runs from the walk pointer of the read tag records
+through the walk into the read done flag of the data path's output stage,
+and the next from the redo queue of `scd_init` into the bank timers
+(+405.6 ps, 42 levels). Each module above 2,000 gate equivalents is mapped
+on its own. `doc/implementation.rst`, section 4, gives the paths.
 
 ### Layout
 
@@ -312,9 +311,7 @@ and weaknesses of this release are:
 | Random 2:1 traffic at 55 % of the data bus (`target_random`) | target miss | 43 %, bounded by tFAW at 47.1 % |
 | Apply of a larger DRAM timing under traffic (`reg_apply`, minimal build, seed 56) | failing test | the first commands after the apply can follow earlier ones by the old value |
 | Unit synthesis with 30 % port budgets (`scd_bank`) | target miss | the feed-through from `mnt_bg` to `act_accept` misses by 101.5 ps |
-| Whole-design synthesis with 250 ps of margin | not shown | +11.3 ps before the tag record registers, on the path they cut; every other path at least +405.6 ps |
 | Layout of `scd_dfi`, `scd_err`, `scd_arb_map`, `scd_train` and the units not placed | layout miss | see Layout |
-| CI on two cores within 60 minutes (`bash .ci/run`) | miss | 76 min 37 s on two pinned cores |
 | SCH0.AGE_CAP 64 | weakness | 34.9 % of the bus on random traffic |
 | Halt of the whole channel for one failing rank | weakness | the memory content of both ranks is lost |
 
