@@ -56,8 +56,11 @@ machine (``make test`` 26.8 minutes, ``make mutants`` 14.0, ``make formal``
 6.1), so two cores need at least 103 minutes and the 60-minute aim is
 missed. After the test sequences went to ``-O0`` and the mutant runs
 came to stop at their first error, ``bash .ci/run`` on two pinned cores
-(JOBS=2) passed in 76 min 37 s, still a miss, and ``dv/known_issues.txt``
-(``check:ci_time``) gives the parts.
+(JOBS=2) passed in 76 min 37 s, still a miss. With the APB master of the
+testbench driving its pins from one process, which took the top-level runs
+to a third of their CPU time with every log unchanged apart from times, it
+passed in 53 min 23 s on the release tree, within the aim, and
+``dv/known_issues.txt`` (``check:ci_time``) gives the parts.
 
 ==============================  ===============  ==================  ==================
 Part                            Measured on      Before              After
