@@ -103,6 +103,7 @@ module scd_arb_map #(
   localparam SHARE_W = HELD_W + SUM_W;
 
   wire [         PORTS-1:0] rd_waiting;
+  wire [         PORTS-1:0] rd_active;
   wire [   PORTS*SUM_W-1:0] weight_eff;
   reg  [         SUM_W-1:0] share_sum_next;
   reg  [         SUM_W-1:0] share_sum_reg;
@@ -125,8 +126,9 @@ module scd_arb_map #(
       assign weight_eff[SUM_W*share_port+:SUM_W] = (raw == {WEIGHT_W{1'b0}}) ?
           {{(SUM_W - 1) {1'b0}}, 1'b1} : {{(SUM_W - WEIGHT_W) {1'b0}}, raw};
       wire holds = (rd_held[HELD_W*share_port+:HELD_W] != {HELD_W{1'b0}});
-      wire active = rd_waiting[share_port] | holds;
       wire over = holds & (next_used > part);
+
+      assign rd_active[share_port] = rd_waiting[share_port] | holds;
 
       assign quota_hold[share_port] = over_reg[share_port] & |(under_reg & ~SELF);
 
@@ -136,7 +138,7 @@ module scd_arb_map #(
           under_reg[share_port] <= 1'b0;
         end else begin
           over_reg[share_port]  <= over;
-          under_reg[share_port] <= active & ~over;
+          under_reg[share_port] <= rd_active[share_port] & ~over;
         end
       end
     end
@@ -145,7 +147,7 @@ module scd_arb_map #(
   always @(*) begin
     share_sum_next = {SUM_W{1'b0}};
     for (quota_port = 0; quota_port < PORTS; quota_port = quota_port + 1) begin
-      if (rd_waiting[quota_port] || (rd_held[HELD_W*quota_port+:HELD_W] != {HELD_W{1'b0}}))
+      if (rd_active[quota_port])
         share_sum_next = share_sum_next + weight_eff[SUM_W*quota_port+:SUM_W];
     end
   end

@@ -261,39 +261,23 @@ module scd_datapath_tag #(
   wire [PTR_W-1:0] first_index = {PTR_W{1'b0}};
   wire [PTR_W-1:0] second_index = {{(PTR_W - 1) {1'b0}}, 1'b1};
 
+  function [REC_W-1:0] stored_rec;
+    input [PTR_W-1:0] index;
+    stored_rec = {
+      rec_first_mem[index],
+      rec_last_mem[index],
+      rec_time_mem[index],
+      rec_rank_reg[index],
+      rec_src_mem[index],
+      rec_tag_mem[index]
+    };
+  endfunction
+
   wire [REC_W-1:0] issue_rec = {issue_first, issue_last, issue_time, issue_rank, issue_src, issue_tag};
-  wire [REC_W-1:0] ahead_rec = {
-    rec_first_mem[ahead_index],
-    rec_last_mem[ahead_index],
-    rec_time_mem[ahead_index],
-    rec_rank_reg[ahead_index],
-    rec_src_mem[ahead_index],
-    rec_tag_mem[ahead_index]
-  };
-  wire [REC_W-1:0] beyond_rec = {
-    rec_first_mem[beyond_index],
-    rec_last_mem[beyond_index],
-    rec_time_mem[beyond_index],
-    rec_rank_reg[beyond_index],
-    rec_src_mem[beyond_index],
-    rec_tag_mem[beyond_index]
-  };
-  wire [REC_W-1:0] first_rec = {
-    rec_first_mem[first_index],
-    rec_last_mem[first_index],
-    rec_time_mem[first_index],
-    rec_rank_reg[first_index],
-    rec_src_mem[first_index],
-    rec_tag_mem[first_index]
-  };
-  wire [REC_W-1:0] second_rec = {
-    rec_first_mem[second_index],
-    rec_last_mem[second_index],
-    rec_time_mem[second_index],
-    rec_rank_reg[second_index],
-    rec_src_mem[second_index],
-    rec_tag_mem[second_index]
-  };
+  wire [REC_W-1:0] ahead_rec = stored_rec(ahead_index);
+  wire [REC_W-1:0] beyond_rec = stored_rec(beyond_index);
+  wire [REC_W-1:0] first_rec = stored_rec(first_index);
+  wire [REC_W-1:0] second_rec = stored_rec(second_index);
 
   wire ev_ahead = discard_hit(
       rec_time_mem[ahead_index], rd_discard_valid, rd_discard_all, rd_discard_since

@@ -91,10 +91,13 @@ module scd_sched_share #(
     end
   endgenerate
 
+  reg [PORTS-1:0] holds;
+
   always @(*) begin
     sum_next = {SUM_W{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
-      if (held_reg[p*HELD_W+:HELD_W] != {HELD_W{1'b0}}) sum_next = sum_next + weight_eff[p*SUM_W+:SUM_W];
+      holds[p] = (held_reg[p*HELD_W+:HELD_W] != {HELD_W{1'b0}});
+      if (holds[p]) sum_next = sum_next + weight_eff[p*SUM_W+:SUM_W];
     end
   end
 
@@ -103,10 +106,8 @@ module scd_sched_share #(
       active_reg <= {PORTS{1'b0}};
       sum_reg    <= {SUM_W{1'b0}};
     end else begin
-      for (p = 0; p < PORTS; p = p + 1) begin
-        active_reg[p] <= (held_reg[p*HELD_W+:HELD_W] != {HELD_W{1'b0}});
-      end
-      sum_reg <= sum_next;
+      active_reg <= holds;
+      sum_reg    <= sum_next;
     end
   end
 
