@@ -720,8 +720,8 @@ clears or, for idle entry, when a request arrives. No REF or ZQCS reaches a
 rank in self-refresh. The devices leave self-refresh in 1N mode, so with
 FEATURE.GEAR_DOWN set a rank takes the gear-down entry of section 7.3 after
 each exit. Its MR3 is sent no earlier than tXS after the exit, and traffic
-and refresh of the rank wait until tMOD after its sync pulse, reads until
-tXSDLL after it.
+and refresh of the rank wait until tCMD_GEAR (tMOD + 4 CK) after its sync
+pulse, reads until tXSDLL after it.
 
 7.3 Mode Registers
 ------------------
