@@ -254,8 +254,7 @@ PNR_TOP=<unit>` has taken ten units to a routed layout that passes every
 check (every net routed, no DRC violation, setup and hold met at both
 corners with extracted parasitics, every output known after a reset from
 X of the routed netlist), eight at full size and `scd_bank` and `scd_err`
-at a reduced size. Nine are on the RTL of this release. `scd_regs` is on
-the tree before its apply settle register (one flop and one output). The worst setup slack of a unit is often that of a path from an
+at a reduced size. All ten are on the RTL of this release. The worst setup slack of a unit is often that of a path from an
 input straight to an output, so the worst input-to-register slack is
 given beside it.
 
@@ -267,7 +266,7 @@ given beside it.
 | scd_init | 3,801 | 463.9 | 43.1 % | +575.9 / +804.1 | +909.5 | +77.4 / +46.9 | 0 | `make pnr PNR_TOP=scd_init` |
 | scd_drift | 11,957 | 1,538.8 | 41.3 % | +187.7 / +591.5 | +715.0 | +74.7 / +37.7 | 0 | `make pnr PNR_TOP=scd_drift` |
 | scd_arb_map | 19,258 | 2,095.2 | 22.2 % | +34.4 / +559.9 | +71.4 | +66.1 / +36.4 | 0 | `make pnr PNR_TOP=scd_arb_map` |
-| scd_regs | 18,186 | 2,360.1 | 42.1 % | +527.4 / +830.3 | +527.4 | +42.2 / +35.9 | 0 | `make pnr PNR_TOP=scd_regs` |
+| scd_regs | 18,288 | 2,370.0 | 42.3 % | +486.6 / +836.1 | +486.6 | +42.3 / +35.9 | 0 | `make pnr PNR_TOP=scd_regs` |
 | scd_dfi (15 RAM macros, 1,532.2 um2) | 25,861 | 3,799.5 | 43.0 % | +439.1 / +1,075.1 | +439.1 | +36.9 / +28.3 | 0 | `make pnr PNR_TOP=scd_dfi` |
 | scd_bank, reduced (`RANKS 1 BANKS_PER_GROUP 2`) | 27,273 | 3,368.2 | 40.1 % | +18.1 / +542.9 | +67.1 | +61.5 / +44.7 | 0 | `make pnr PNR_TOP=scd_bank PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2"` |
 | scd_err, reduced (`RANKS 1`) | 36,744 | 4,811.1 | 38.7 % | +230.5 / +694.3 | +230.5 | +78.4 / +41.1 | 0 | `make pnr PNR_TOP=scd_err PNR_PARAMS="RANKS 1"` |
