@@ -853,6 +853,8 @@
 
   task automatic random_2to1_measure(input string label, output real pct);
     longint first_clock;
+    int windows = 1;
+    real window_pct;
     env.cfg.enable_build_features();
     env.cfg.ref_en = 1;
     bring_up();
@@ -879,10 +881,18 @@
     join_none
     wait_clocks(2000);
     first_clock = env.cycle + 1;
-    measure_bus(20000, pct);
+
+    // Consecutive windows, their mean reported
+    void'($value$plusargs("windows=%d", windows));
+    pct = 0.0;
+    for (int w = 0; w < windows; w++) begin
+      measure_bus(20000, window_pct);
+      $display("window %0d: %0.1f percent", w, window_pct);
+      pct += window_pct / windows;
+    end
     gen_stop = 1;
     drain();
-    u_busmon.report(first_clock, 20000, label);
+    u_busmon.report(first_clock, 20000 * windows, label);
   endtask
 
   task automatic test_target_random();
