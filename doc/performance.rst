@@ -117,13 +117,10 @@ run, and a late read miss does not stop younger writes during a drain.
 ``target_random`` programs SCH0.WR_HI 32, WR_LO 8, AGE_CAP 256 (the reset
 value), SCH1.PAGE_TO 64 and REF2.POSTPONE 8. Its generator keeps eight
 requests waiting in front of each AXI master, and each master holds up to
-32 reads and 32 writes open at the port. In the default build it measured
-43.9, 42.0 and 42.8 percent of the data bus on seeds 1 to 3 with the earlier
-age count, which marked an entry late 257 to 320 clocks after its insert at
-AGE_CAP 256. With the exact count (late at 256 clocks) ``make test`` measured
-42.4 percent on seed 1 in the default build and 43.7 percent in the minimal
-build; the breakdown below was taken with the earlier count. On seed 1 the
-window held 8,770 bursts and 644 direction switches, and the ACTs ran at
+32 reads and 32 writes open at the port. The figure that the design meets
+on this traffic, over windows and seeds, is given once in the README
+targets table. The breakdown below was taken on an earlier tree with the
+earlier age count. On seed 1 the window held 8,770 bursts and 644 direction switches, and the ACTs ran at
 94.5 percent of the tFAW limit. Nearly every burst needs its own ACT at
 this traffic, so the bus use is close to the ACT rate times the tFAW bound
 of 47.1 percent. No REF falls in the window, because POSTPONE 8 holds

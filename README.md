@@ -96,7 +96,7 @@ scheduler's reset settings, unless the row says otherwise.
 | Target | Required | Measured | Test |
 |---|---|---|---|
 | Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 92.5 % in a steady-state window with 7 REF issued and 6 due, in both builds | `target_stream` |
-| Random lines, 2:1 read to write, data bus use | at least 55 % | 42.2 to 43.8 % in the default build and 42.9 to 44.0 % in the minimal build over seeds 1 to 8 (43.4 and 43.0 % at the list seed), a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
+| Random lines, 2:1 read to write, data bus use | at least 55 % | 39.5 to 43.6 % per 20,000-clock window and 41.2 to 42.7 % as the mean of two windows, in both builds over seeds 1 to 5 (`target_random +windows=2`), a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
 | Idle page-hit read, first R beat beyond CL | at most 12 clocks | 11.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
 | Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 594 of 594 delays within 2 taps and 54 of 54 devices within one step, in both builds | `train_accuracy` |
 | Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 5.2 % (46.8 % clean, 44.4 % with 11 faults); two ranks: 5.3 % (61.5 % clean, 58.2 % with 15 faults); no mismatch | `alert_accept_1rank`, `alert_accept_2rank` |
