@@ -120,8 +120,8 @@ requests waiting in front of each AXI master, and each master holds up to
 32 reads and 32 writes open at the port. The figure that the design meets
 on this traffic, over windows and seeds, is given once in the README
 targets table. The breakdown below was taken on an earlier tree with the
-earlier age count. On seed 1 the window held 8,770 bursts and 644 direction switches, and the ACTs ran at
-94.5 percent of the tFAW limit. Nearly every burst needs its own ACT at
+earlier age count. On seed 1 the window held 8,770 bursts and 644
+direction switches, and the ACTs ran at 94.5 percent of the tFAW limit. Nearly every burst needs its own ACT at
 this traffic, so the bus use is close to the ACT rate times the tFAW bound
 of 47.1 percent. No REF falls in the window, because POSTPONE 8 holds
 refresh off for more than the 20,000 clocks while requests are queued.

@@ -839,9 +839,11 @@
   // the generator's queue depth can be overridden from the command line for
   // exploration; the listed tests never do.
   int random_queue_depth = 8;
+  int random_windows = 1;
 
   task automatic random_2to1_settings();
     void'($value$plusargs("queue_depth=%d", random_queue_depth));
+    void'($value$plusargs("windows=%d", random_windows));
     void'($value$plusargs("wr_hi=%d", env.cfg.wr_hi));
     void'($value$plusargs("wr_lo=%d", env.cfg.wr_lo));
     void'($value$plusargs("age_cap=%d", env.cfg.age_cap));
@@ -853,7 +855,6 @@
 
   task automatic random_2to1_measure(input string label, output real pct);
     longint first_clock;
-    int windows = 1;
     real window_pct;
     env.cfg.enable_build_features();
     env.cfg.ref_en = 1;
@@ -883,16 +884,15 @@
     first_clock = env.cycle + 1;
 
     // Consecutive windows, their mean reported
-    void'($value$plusargs("windows=%d", windows));
     pct = 0.0;
-    for (int w = 0; w < windows; w++) begin
+    for (int w = 0; w < random_windows; w++) begin
       measure_bus(20000, window_pct);
       $display("window %0d: %0.1f percent", w, window_pct);
-      pct += window_pct / windows;
+      pct += window_pct / random_windows;
     end
     gen_stop = 1;
     drain();
-    u_busmon.report(first_clock, 20000 * windows, label);
+    u_busmon.report(first_clock, 20000 * random_windows, label);
   endtask
 
   task automatic test_target_random();
