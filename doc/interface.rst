@@ -668,6 +668,13 @@ occupancy of four CK per burst (five with write CRC). Write-side timings
 count from the end of the write burst. MRS, REF and ZQ commands are issued
 only with every bank of the rank precharged.
 
+An RDA or WRA precharges its bank once tRTP after the RDA (WL + burst + tWR
+after the WRA) and tRAS after the ACT have both passed, and the next ACT of
+the bank, or a REF, MRS or ZQ command of its rank, waits tRP after that
+precharge (JESD79-4, READ and WRITE with auto-precharge). The timing fields
+are independent, and tRC below tRAS + tRP is legal, so the next ACT of a
+bank waits the larger of tRC and tRAS + tRP after its ACT.
+
 A BL10 write occupies the data bus for five CK. Two writes to one rank are
 at least max(tCCD_S, 5) CK apart, and two writes to different ranks
 5 + W2W_RANK CK apart. Every write-side timing then counts from the end of

@@ -119,6 +119,16 @@ module scd_bank_rules #(
     met_less = (age == OLD) || (CW'(age) + CW'(less) >= CW'(d));
   endfunction
 
+  // JESD79-4, READ and WRITE with auto-precharge: the internal precharge
+  // starts at the later of tRTP after an RDA (WL + BL + tWR after a WRA) and
+  // tRAS after the ACT, and the next ACT waits tRP after it. Both bounds are
+  // checked as ages, the ACT being older than the column command.
+  function automatic logic auto_pre_met(input logic [AW-1:0] act, input logic [AW-1:0] rda,
+                                        input logic [AW-1:0] wra);
+    auto_pre_met = met(rda, t_rtp + t_rp) && met(wra, t_wl + t_bl + t_wr + t_rp)
+        && (((rda == OLD) && (wra == OLD)) || met(act, t_ras + t_rp));
+  endfunction
+
   function automatic logic [AW-1:0] older(input logic [AW-1:0] age);
     older = (age == OLD) ? OLD : age + 1'b1;
   endfunction
@@ -252,8 +262,7 @@ module scd_bank_rules #(
                   ok &= !state_next.open[i];
                   ok &= met(state_next.b_pre[i], t_rp);
                   ok &= met(state_next.b_act[i], t_rc);
-                  ok &= met(state_next.b_rda[i], t_rtp + t_rp);
-                  ok &= met(state_next.b_wra[i], t_wl + t_bl + t_wr + t_rp);
+                  ok &= auto_pre_met(state_next.b_act[i], state_next.b_rda[i], state_next.b_wra[i]);
                 end
               end
             end
@@ -327,8 +336,7 @@ module scd_bank_rules #(
               ok &= !state_next.open[i];
               ok &= met(state_next.b_act[i], t_rc);
               ok &= met(state_next.b_pre[i], t_rp);
-              ok &= met(state_next.b_rda[i], t_rtp + t_rp);
-              ok &= met(state_next.b_wra[i], t_wl + t_bl + t_wr + t_rp);
+              ok &= auto_pre_met(state_next.b_act[i], state_next.b_rda[i], state_next.b_wra[i]);
             end
             if (is_rd) begin
               ok &= state_next.open[i] || state_next.mpr[rank];

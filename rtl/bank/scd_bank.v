@@ -135,7 +135,7 @@ module scd_bank #(
   // ==========================================================================
   wire [7:0] d_rcd;
   wire [7:0] d_ras;
-  wire [7:0] d_rc;
+  wire [9:0] d_rc;
   wire [7:0] d_rtp;
   wire [7:0] d_rp;
   wire [7:0] d_rrd_l;

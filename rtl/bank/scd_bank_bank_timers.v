@@ -68,7 +68,7 @@ module scd_bank_bank_timers (
   localparam K_N = 7;
 
   // width, scheduler source and maintenance source, last timer first
-  localparam [K_N*5-1:0] K_WIDTHS = {5'd10, 5'd8, 5'd10, 5'd8, 5'd8, 5'd8, 5'd8};
+  localparam [K_N*5-1:0] K_WIDTHS = {5'd10, 5'd8, 5'd10, 5'd8, 5'd10, 5'd8, 5'd8};
   localparam [K_N*`SCD_BSRC_W-1:0] K_A_SRC = {
     `SCD_BSRC_C10_AP,
     `SCD_BSRC_P_RP,
@@ -83,7 +83,7 @@ module scd_bank_bank_timers (
     `SCD_BSRC_M8_RP,
     `SCD_BSRC_M10_WR,
     `SCD_BSRC_M8_RTP,
-    `SCD_BSRC_M8_RC,
+    `SCD_BSRC_M10_RC,
     `SCD_BSRC_M8_RAS,
     `SCD_BSRC_M8_RCD
   };

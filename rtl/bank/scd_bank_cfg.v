@@ -19,7 +19,7 @@ module scd_bank_cfg #(
     // single timings
     output reg  [               7:0] d_rcd,
     output reg  [               7:0] d_ras,
-    output reg  [               7:0] d_rc,
+    output reg  [               9:0] d_rc,
     output reg  [               7:0] d_rtp,
     output reg  [               7:0] d_rp,
     output reg  [               7:0] d_rrd_l,
@@ -90,6 +90,12 @@ module scd_bank_cfg #(
   wire [ 9:0] rl_ext = {2'b00, tim_rl};
   wire [ 1:0] fgr = cfg_feat[`SCD_FEAT_FGR];
 
+  // The precharge of an RDA or WRA starts no earlier than tRAS after the ACT,
+  // so the next ACT of the bank waits tRAS + tRP where that exceeds tRC
+  // (JESD79-4, READ and WRITE with auto-precharge).
+  wire [ 9:0] ras_rp = {2'b00, cfg_tim[`SCD_TIM_RAS]} + {2'b00, cfg_tim[`SCD_TIM_RP]};
+  wire [ 9:0] rc_ext = {2'b00, cfg_tim[`SCD_TIM_RC]};
+
   // A read after a full run starts its burst at least one CK after the run
   // ends. Across ranks the wait is shifted by the difference of their RDLAT.
   wire [ 9:0] rdlat_r0 = {2'b00, cfg_rdlat_r0};
@@ -114,7 +120,7 @@ module scd_bank_cfg #(
     if (!rst_n) begin
       d_rcd      <= 8'd0;
       d_ras      <= 8'd0;
-      d_rc       <= 8'd0;
+      d_rc       <= 10'd0;
       d_rtp      <= 8'd0;
       d_rp       <= 8'd0;
       d_rrd_l    <= 8'd0;
@@ -155,7 +161,7 @@ module scd_bank_cfg #(
     end else begin
       d_rcd      <= cfg_tim[`SCD_TIM_RCD];
       d_ras      <= cfg_tim[`SCD_TIM_RAS];
-      d_rc       <= cfg_tim[`SCD_TIM_RC];
+      d_rc       <= (ras_rp > rc_ext) ? ras_rp : rc_ext;
       d_rtp      <= cfg_tim[`SCD_TIM_RTP];
       d_rp       <= cfg_tim[`SCD_TIM_RP];
       d_rrd_l    <= cfg_tim[`SCD_TIM_RRD_L];

@@ -8,7 +8,7 @@ module scd_bank_lanes (
     // derived delays
     input  wire [                        7:0] d_rcd,
     input  wire [                        7:0] d_ras,
-    input  wire [                        7:0] d_rc,
+    input  wire [                        9:0] d_rc,
     input  wire [                        7:0] d_rtp,
     input  wire [                        7:0] d_rp,
     input  wire [                        7:0] d_rrd_l,
@@ -60,7 +60,7 @@ module scd_bank_lanes (
 );
 
   localparam NP = `SCD_PHASES;
-  localparam A_N = `SCD_BSRC_P_BASE - `SCD_BSRC_A_BASE;
+  localparam A_N8 = `SCD_BSRC_A10_BASE - `SCD_BSRC_A8_BASE;
   localparam C_N8 = `SCD_BSRC_C10_BASE - `SCD_BSRC_C8_BASE;
   localparam C_N10 = `SCD_BSRC_M8_BASE - `SCD_BSRC_C10_BASE;
   localparam M_N8 = `SCD_BSRC_M10_BASE - `SCD_BSRC_M8_BASE;
@@ -70,9 +70,12 @@ module scd_bank_lanes (
   // ==========================================================================
   // Load values per lane
   // ==========================================================================
-  wire [   A_N*8-1:0] a8_rem;
-  wire [  A_N*NP-1:0] a8_mask;
-  wire [  A_N*NP-1:0] a8_soon;
+  wire [  A_N8*8-1:0] a8_rem;
+  wire [ A_N8*NP-1:0] a8_mask;
+  wire [ A_N8*NP-1:0] a8_soon;
+  wire [         9:0] a10_rem;
+  wire [      NP-1:0] a10_mask;
+  wire [      NP-1:0] a10_soon;
   wire [         7:0] p8_rem;
   wire [      NP-1:0] p8_mask;
   wire [      NP-1:0] p8_soon;
@@ -96,13 +99,24 @@ module scd_bank_lanes (
 
   scd_bank_delay #(
       .WIDTH(8),
-      .COUNT(A_N)
+      .COUNT(A_N8)
   ) u_a8 (
-      .delay({d_faw, d_rrd_s, d_rrd_l, d_rc, d_ras, d_rcd}),
+      .delay({d_faw, d_rrd_s, d_rrd_l, d_ras, d_rcd}),
       .phase(a_phase),
       .rem  (a8_rem),
       .mask (a8_mask),
       .soon (a8_soon)
+  );
+
+  scd_bank_delay #(
+      .WIDTH(10),
+      .COUNT(1)
+  ) u_a10 (
+      .delay(d_rc),
+      .phase(a_phase),
+      .rem  (a10_rem),
+      .mask (a10_mask),
+      .soon (a10_soon)
   );
 
   scd_bank_delay #(
@@ -158,7 +172,6 @@ module scd_bank_lanes (
         d_faw,
         d_rrd_s,
         d_rrd_l,
-        d_rc,
         d_ras,
         d_rcd
       }),
@@ -173,7 +186,18 @@ module scd_bank_lanes (
       .COUNT(M_N10)
   ) u_m10 (
       .delay({
-        d_apw, d_busy_wr, d_busy_rd, d_rdpd, d_w2r, d_w2w, d_r2r, d_wtr_s, d_wtr_l, d_apr, d_wr
+        d_rc,
+        d_apw,
+        d_busy_wr,
+        d_busy_rd,
+        d_rdpd,
+        d_w2r,
+        d_w2w,
+        d_r2r,
+        d_wtr_s,
+        d_wtr_l,
+        d_apr,
+        d_wr
       }),
       .phase(m_phase),
       .rem(m10_rem),
@@ -242,11 +266,14 @@ module scd_bank_lanes (
     src_rem  = {`SCD_BSRC_N * 16{1'b0}};
     src_mask = {`SCD_BSRC_N * NP{1'b1}};
     src_soon = {`SCD_BSRC_N * NP{1'b1}};
-    for (k = 0; k < A_N; k = k + 1) begin
-      src_rem[(`SCD_BSRC_A_BASE+k)*16+:16]  = {8'd0, a8_rem[k*8+:8]};
-      src_mask[(`SCD_BSRC_A_BASE+k)*NP+:NP] = a8_mask[k*NP+:NP];
-      src_soon[(`SCD_BSRC_A_BASE+k)*NP+:NP] = a8_soon[k*NP+:NP];
+    for (k = 0; k < A_N8; k = k + 1) begin
+      src_rem[(`SCD_BSRC_A8_BASE+k)*16+:16]  = {8'd0, a8_rem[k*8+:8]};
+      src_mask[(`SCD_BSRC_A8_BASE+k)*NP+:NP] = a8_mask[k*NP+:NP];
+      src_soon[(`SCD_BSRC_A8_BASE+k)*NP+:NP] = a8_soon[k*NP+:NP];
     end
+    src_rem[`SCD_BSRC_A_RC*16+:16]  = {6'd0, a10_rem};
+    src_mask[`SCD_BSRC_A_RC*NP+:NP] = a10_mask;
+    src_soon[`SCD_BSRC_A_RC*NP+:NP] = a10_soon;
     src_rem[`SCD_BSRC_P_RP*16+:16]  = {8'd0, p8_rem};
     src_mask[`SCD_BSRC_P_RP*NP+:NP] = p8_mask;
     src_soon[`SCD_BSRC_P_RP*NP+:NP] = p8_soon;

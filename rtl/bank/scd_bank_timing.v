@@ -17,7 +17,7 @@ module scd_bank_timing #(
     // derived delays
     input  wire [                  7:0] d_rcd,
     input  wire [                  7:0] d_ras,
-    input  wire [                  7:0] d_rc,
+    input  wire [                  9:0] d_rc,
     input  wire [                  7:0] d_rtp,
     input  wire [                  7:0] d_rp,
     input  wire [                  7:0] d_rrd_l,

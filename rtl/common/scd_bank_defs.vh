@@ -9,22 +9,25 @@
 `define SCD_BSRC_N 60
 
 // lane bases
-`define SCD_BSRC_A_BASE 0
+`define SCD_BSRC_A8_BASE 0
+`define SCD_BSRC_A10_BASE 5
 `define SCD_BSRC_P_BASE 6
 `define SCD_BSRC_C8_BASE 7
 `define SCD_BSRC_C10_BASE 12
 `define SCD_BSRC_M8_BASE 22
-`define SCD_BSRC_M10_BASE 38
+`define SCD_BSRC_M10_BASE 37
 `define SCD_BSRC_M16_BASE 49
 `define SCD_BSRC_M_BASE 56
 
-// activate lane
+// activate lane, 8-bit
 `define SCD_BSRC_A_RCD 6'd0
 `define SCD_BSRC_A_RAS 6'd1
-`define SCD_BSRC_A_RC 6'd2
-`define SCD_BSRC_A_RRDL 6'd3
-`define SCD_BSRC_A_RRDS 6'd4
-`define SCD_BSRC_A_FAW 6'd5
+`define SCD_BSRC_A_RRDL 6'd2
+`define SCD_BSRC_A_RRDS 6'd3
+`define SCD_BSRC_A_FAW 6'd4
+
+// activate lane, 10-bit
+`define SCD_BSRC_A_RC 6'd5
 
 // precharge lane
 `define SCD_BSRC_P_RP 6'd6
@@ -51,33 +54,33 @@
 // maintenance lane, 8-bit
 `define SCD_BSRC_M8_RCD 6'd22
 `define SCD_BSRC_M8_RAS 6'd23
-`define SCD_BSRC_M8_RC 6'd24
-`define SCD_BSRC_M8_RRDL 6'd25
-`define SCD_BSRC_M8_RRDS 6'd26
-`define SCD_BSRC_M8_FAW 6'd27
-`define SCD_BSRC_M8_RP 6'd28
-`define SCD_BSRC_M8_RTP 6'd29
-`define SCD_BSRC_M8_CCDL 6'd30
-`define SCD_BSRC_M8_RR 6'd31
-`define SCD_BSRC_M8_WW 6'd32
-`define SCD_BSRC_M8_RTW 6'd33
-`define SCD_BSRC_M8_MOD 6'd34
-`define SCD_BSRC_M8_MRD 6'd35
-`define SCD_BSRC_M8_CKE 6'd36
-`define SCD_BSRC_M8_CKESR 6'd37
+`define SCD_BSRC_M8_RRDL 6'd24
+`define SCD_BSRC_M8_RRDS 6'd25
+`define SCD_BSRC_M8_FAW 6'd26
+`define SCD_BSRC_M8_RP 6'd27
+`define SCD_BSRC_M8_RTP 6'd28
+`define SCD_BSRC_M8_CCDL 6'd29
+`define SCD_BSRC_M8_RR 6'd30
+`define SCD_BSRC_M8_WW 6'd31
+`define SCD_BSRC_M8_RTW 6'd32
+`define SCD_BSRC_M8_MOD 6'd33
+`define SCD_BSRC_M8_MRD 6'd34
+`define SCD_BSRC_M8_CKE 6'd35
+`define SCD_BSRC_M8_CKESR 6'd36
 
 // maintenance lane, 10-bit
-`define SCD_BSRC_M10_WR 6'd38
-`define SCD_BSRC_M10_APR 6'd39
-`define SCD_BSRC_M10_WTRL 6'd40
-`define SCD_BSRC_M10_WTRS 6'd41
-`define SCD_BSRC_M10_R2R 6'd42
-`define SCD_BSRC_M10_W2W 6'd43
-`define SCD_BSRC_M10_W2R 6'd44
-`define SCD_BSRC_M10_RDPD 6'd45
-`define SCD_BSRC_M10_BUSYR 6'd46
-`define SCD_BSRC_M10_BUSYW 6'd47
-`define SCD_BSRC_M10_APW 6'd48
+`define SCD_BSRC_M10_WR 6'd37
+`define SCD_BSRC_M10_APR 6'd38
+`define SCD_BSRC_M10_WTRL 6'd39
+`define SCD_BSRC_M10_WTRS 6'd40
+`define SCD_BSRC_M10_R2R 6'd41
+`define SCD_BSRC_M10_W2W 6'd42
+`define SCD_BSRC_M10_W2R 6'd43
+`define SCD_BSRC_M10_RDPD 6'd44
+`define SCD_BSRC_M10_BUSYR 6'd45
+`define SCD_BSRC_M10_BUSYW 6'd46
+`define SCD_BSRC_M10_APW 6'd47
+`define SCD_BSRC_M10_RC 6'd48
 
 // maintenance lane, 16-bit
 `define SCD_BSRC_M16_RFC 6'd49

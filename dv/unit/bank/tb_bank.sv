@@ -675,6 +675,7 @@ module tb_bank_env #(
   localparam int PROFILE_MIN = 1;
   localparam int PROFILE_MAX = 2;
   localparam int PROFILE_RANDOM = 3;
+  localparam int PROFILE_SHORT_RC = 4;
 
   // DDR4-3200 22-22-22 in CK, 8 Gb x8
   task automatic load_profile(int profile);
@@ -804,8 +805,19 @@ module tb_bank_env #(
         PROFILE_DDR4_3200: set_tim(names[i], typical[i]);
         PROFILE_MIN:       set_tim(names[i], (i % 3 == 0) ? 0 : 1);
         PROFILE_MAX:       set_tim(names[i], large_set[i]);
+        PROFILE_SHORT_RC:  set_tim(names[i], typical[i]);
         default:           set_tim(names[i], $urandom_range(typical[i] * 2, typical[i] / 3));
       endcase
+    end
+
+    // tRC one to four CK below tRAS + tRP, and a short tRTP, so that the
+    // precharge of an RDA or WRA waits for tRAS
+    if (profile == PROFILE_SHORT_RC) begin
+      set_tim("RCD", 26);
+      set_tim("RP", 25);
+      set_tim("RAS", 56);
+      set_tim("RC", 81 - $urandom_range(4, 1));
+      set_tim("RTP", $urandom_range(8, 6));
     end
   endtask
 
@@ -1751,6 +1763,97 @@ module tb_bank_env #(
   endtask
 
   // --------------------------------------------------------------------------
+  // Auto-precharge with tRC below tRAS + tRP
+  // --------------------------------------------------------------------------
+  // The precharge of an RDA or WRA starts at the later of tRTP after the RDA
+  // (WL + BL + tWR after the WRA) and tRAS after the ACT (JESD79-4, READ and
+  // WRITE with auto-precharge). The next ACT of the bank, and a REF of the
+  // rank, wait tRP after it.
+  function automatic longint auto_pre_gap(bit write, longint col_gap);
+    longint start;
+    start = write ? col_gap + tim.wl + tim.burst_wr + tim.wr : col_gap + tim.rtp;
+    if (start < tim.ras) start = tim.ras;
+    start += tim.rp;
+    return (start > tim.rc) ? start : tim.rc;
+  endfunction
+
+  task automatic auto_pre_case(input string what, input bit write, input bit refresh);
+    longint act_ck;
+    longint col_ck;
+    longint next_ck;
+    longint want;
+    int start;
+    start = log_q.size();
+    clear_sched();
+    offer_act(0, 1, 1, 'h77);
+    until_accepted({what, ": ACT"});
+    offer_cas(write, 0, 1, 1, 21, 1);
+    until_accepted({what, ": column command"});
+    if (refresh) begin
+      mq[`SCD_MNT_REF].push_back(mk(`SCD_CMD_REF, 0));
+      mnt_ref_urgent = 1;
+      run_mnt_only(400);
+      mnt_ref_urgent = 0;
+    end else begin
+      offer_act(0, 1, 1, 'h78);
+      until_accepted({what, ": second ACT"});
+    end
+    idle(2);
+    act_ck = NEVER;
+    col_ck = NEVER;
+    next_ck = NEVER;
+    for (int i = start; i < log_q.size(); i++) begin
+      if (log_q[i].cmd == `SCD_CMD_ACT && act_ck == NEVER) act_ck = log_ck[i];
+      else if (log_q[i].cmd == (write ? `SCD_CMD_WRA : `SCD_CMD_RDA)) col_ck = log_ck[i];
+      else if (log_q[i].cmd == (refresh ? `SCD_CMD_REF : `SCD_CMD_ACT)) next_ck = log_ck[i];
+    end
+    if (act_ck == NEVER || col_ck == NEVER || next_ck == NEVER) begin
+      fail($sformatf("%s: commands missing from the slot bus", what));
+      return;
+    end
+    want = auto_pre_gap(write, col_ck - act_ck);
+    if (next_ck - act_ck != want)
+      fail($sformatf("%s: %s %0d CK after the ACT, %s %0d CK after it, expected %0d", what,
+                     write ? "WRA" : "RDA", col_ck - act_ck, refresh ? "REF" : "ACT",
+                     next_ck - act_ck, want));
+    $display("BPG%0d %-14s %s at %0d, %s at %0d CK after the ACT", BPG, what,
+             write ? "WRA" : "RDA", col_ck - act_ck, refresh ? "REF" : "ACT", next_ck - act_ck);
+    if (!refresh) begin
+      offer_pre(0, 1, 1);
+      until_accepted({what, ": PRE"});
+    end
+    idle(10);
+  endtask
+
+  task automatic test_auto_precharge();
+    cfg_feat = '0;
+    load_profile(PROFILE_DDR4_3200);
+    set_tim("RCD", 26);
+    set_tim("RP", 25);
+    set_tim("RAS", 56);
+    set_tim("RC", 79);
+    set_tim("RTP", 7);
+    do_reset();
+    tight_on = 1;
+    wake_ranks();
+    idle(4);
+    auto_pre_case("RDA short tRC", 0, 0);
+    auto_pre_case("RDA then REF", 0, 1);
+
+    // a WRA early in a long tRAS
+    set_tim("RAS", 80);
+    set_tim("RC", 90);
+    set_tim("WL", 9);
+    set_tim("WR", 10);
+    do_reset();
+    wake_ranks();
+    idle(4);
+    auto_pre_case("WRA long tRAS", 1, 0);
+    auto_pre_case("WRA then REF", 1, 1);
+    load_profile(PROFILE_DDR4_3200);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Program
   // --------------------------------------------------------------------------
   int seed;
@@ -1821,6 +1924,7 @@ module tb_bank_env #(
       test_read_runs();
       test_read_records();
       test_read_spacing();
+      test_auto_precharge();
     end
     hint_on = 1;
     random_run("ddr4-3200", PROFILE_DDR4_3200, 0, 0, 0, 5000);
@@ -1829,6 +1933,7 @@ module tb_bank_env #(
     random_run("dm", PROFILE_DDR4_3200, 0, 0, 0, 2000, 1);
     random_run("crc-dm-rand", PROFILE_RANDOM, 0, 1, 0, 3000, 1);
     random_run("gear-down", PROFILE_DDR4_3200, 1, 1, 2, 3000);
+    random_run("short-rc", PROFILE_SHORT_RC, 0, $urandom_range(1), 0, 3000);
     random_run("min", PROFILE_MIN, 0, 0, 0, 3000);
     random_run("min-gear", PROFILE_MIN, 1, 1, 0, 2000);
     random_run("max", PROFILE_MAX, 0, 1, 0, 8000);

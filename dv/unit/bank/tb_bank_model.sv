@@ -220,6 +220,18 @@ package tb_bank_pkg;
       return why;
     endfunction
 
+    // JESD79-4, READ and WRITE with auto-precharge: the internal precharge
+    // starts once tRTP after an RDA (WL + BL + tWR after a WRA) and tRAS
+    // after the ACT have both passed. NEVER when the bank was not closed so.
+    function longint auto_pre(int b);
+      longint start;
+      if (b_rda[b] != NEVER) start = b_rda[b] + t.rtp;
+      else if (b_wra[b] != NEVER) start = b_wra[b] + t.wl + t.burst_wr + t.wr;
+      else return NEVER;
+      if (b_act[b] != NEVER && b_act[b] + t.ras > start) start = b_act[b] + t.ras;
+      return start;
+    endfunction
+
     function string rank_closed(int r, longint c);
       string why = "";
       for (int k = 0; k < 4 * bpg; k++) begin
@@ -227,9 +239,7 @@ package tb_bank_pkg;
         if (open[b] && why == "") why = $sformatf("bank %0d open", b);
         need(why, c, b_pre[b], t.rp, "tRP before rank command");
         need(why, c, b_act[b], t.rc, "tRC before rank command");
-        need(why, c, b_rda[b], t.rtp + t.rp, "RDA precharge before rank command");
-        need(why, c, b_wra[b], t.wl + t.burst_wr + t.wr + t.rp,
-             "WRA precharge before rank command");
+        need(why, c, auto_pre(b), t.rp, "auto-precharge tRP before rank command");
       end
       return why;
     endfunction
@@ -260,8 +270,7 @@ package tb_bank_pkg;
           if (open[b] && why == "") why = "ACT to an open bank";
           need(why, c, b_act[b], t.rc, "tRC");
           need(why, c, b_pre[b], t.rp, "tRP");
-          need(why, c, b_rda[b], t.rtp + t.rp, "RDA tRTP+tRP");
-          need(why, c, b_wra[b], t.wl + t.burst_wr + t.wr + t.rp, "WRA WL+BL+tWR+tRP");
+          need(why, c, auto_pre(b), t.rp, "tRP after the auto-precharge");
           need(why, c, g_act[grp], t.rrd_l, "tRRD_L");
           need(why, c, r_act[r], t.rrd_s, "tRRD_S");
           need(why, c, r_hist[r][3], t.faw, "tFAW");
