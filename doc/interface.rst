@@ -664,7 +664,9 @@ tWTR_S and tWTR_L, tFAW over any four activates of a rank, tRFC, tXP, tXS,
 tXSDLL (before a read, the command that needs a locked DLL), tCKE, tCKESR,
 tMOD, tMRD, tZQinit, tZQCS, the read-to-write gap
 TIM10.RTW, the rank-switch gaps TIM10 and TIM11, and the data bus
-occupancy of four CK per burst (five with write CRC). Write-side timings
+occupancy of four CK per burst (five with write CRC). tCCD_S and tCCD_L
+apply between any two column commands of a rank, a read and a write
+included, also where RTW or WL + 4 + tWTR_S is shorter. Write-side timings
 count from the end of the write burst. MRS, REF and ZQ commands are issued
 only with every bank of the rank precharged.
 

@@ -281,9 +281,10 @@ module scd_bank_rules #(
               ok &= met(state_next.r_act[r][3], t_faw);
             end
 
-            // column commands of this rank
+            // column commands of this rank, tCCD_S in either direction
             if (is_rd) begin
               ok &= met(state_next.r_rd[r], t_ccd_s);
+              ok &= met(state_next.r_wr[r], t_ccd_s);
               ok &= met(state_next.r_rd[r], 4);
               ok &= met(state_next.r_wr[r], t_wl + t_bl + t_wtr_s);
               ok &= met(state_next.r_srx[r], t_xsdll);
@@ -291,6 +292,7 @@ module scd_bank_rules #(
             end
             if (is_wr) begin
               ok &= met(state_next.r_wr[r], t_ccd_s);
+              ok &= met(state_next.r_rd[r], t_ccd_s);
               ok &= met(state_next.r_wr[r], t_bl);
             end
 

@@ -141,6 +141,7 @@ module scd_bank #(
   wire [7:0] d_rrd_l;
   wire [7:0] d_rrd_s;
   wire [7:0] d_faw;
+  wire [7:0] d_ccd_s;
   wire [7:0] d_ccd_l;
   wire [7:0] d_rr;
   wire [7:0] d_ww;
@@ -191,6 +192,7 @@ module scd_bank #(
       .d_rrd_l     (d_rrd_l),
       .d_rrd_s     (d_rrd_s),
       .d_faw       (d_faw),
+      .d_ccd_s     (d_ccd_s),
       .d_ccd_l     (d_ccd_l),
       .d_rr        (d_rr),
       .d_ww        (d_ww),
@@ -330,6 +332,7 @@ module scd_bank #(
       .d_rrd_l     (d_rrd_l),
       .d_rrd_s     (d_rrd_s),
       .d_faw       (d_faw),
+      .d_ccd_s     (d_ccd_s),
       .d_ccd_l     (d_ccd_l),
       .d_rr        (d_rr),
       .d_ww        (d_ww),

@@ -25,6 +25,7 @@ module scd_bank_cfg #(
     output reg  [               7:0] d_rrd_l,
     output reg  [               7:0] d_rrd_s,
     output reg  [               7:0] d_faw,
+    output reg  [               7:0] d_ccd_s,
     output reg  [               7:0] d_ccd_l,
     output reg  [               7:0] d_rr,
     output reg  [               7:0] d_ww,
@@ -85,6 +86,11 @@ module scd_bank_cfg #(
   wire [ 7:0] tim_wtr_l = crc_dm ? cfg_tim[`SCD_TIM_WTR_L_CRC_DM] : cfg_tim[`SCD_TIM_WTR_L];
   wire [ 9:0] wl_burst = {2'b00, tim_wl} + burst_wr;
   wire [ 9:0] w2r_full = wl_burst + {2'b00, cfg_tim[`SCD_TIM_W2R_RANK]};
+
+  // A read after a write of the rank waits tCCD_S also where WL, the burst
+  // and tWTR_S add up to less.
+  wire [ 9:0] wtr_s_full = wl_burst + {2'b00, tim_wtr_s};
+  wire [ 9:0] ccd_s_ext = {2'b00, tim_ccd_s};
   wire [ 9:0] mod_pda_full = wl_burst + {2'b00, cfg_tim[`SCD_TIM_MOD]};
   wire [ 8:0] mod_gear_full = {1'b0, cfg_tim[`SCD_TIM_MOD]} + 9'd4;
   wire [ 9:0] rl_ext = {2'b00, tim_rl};
@@ -126,6 +132,7 @@ module scd_bank_cfg #(
       d_rrd_l    <= 8'd0;
       d_rrd_s    <= 8'd0;
       d_faw      <= 8'd0;
+      d_ccd_s    <= 8'd0;
       d_ccd_l    <= 8'd0;
       d_rr       <= 8'd0;
       d_ww       <= 8'd0;
@@ -167,6 +174,7 @@ module scd_bank_cfg #(
       d_rrd_l    <= cfg_tim[`SCD_TIM_RRD_L];
       d_rrd_s    <= cfg_tim[`SCD_TIM_RRD_S];
       d_faw      <= cfg_tim[`SCD_TIM_FAW];
+      d_ccd_s    <= tim_ccd_s;
       d_ccd_l    <= cfg_tim[`SCD_TIM_CCD_L];
       d_rr       <= (tim_ccd_s > 8'd4) ? tim_ccd_s : 8'd4;
       d_ww       <= (tim_ccd_s > burst_wr[7:0]) ? tim_ccd_s : burst_wr[7:0];
@@ -181,7 +189,7 @@ module scd_bank_cfg #(
       d_apr      <= {2'b00, cfg_tim[`SCD_TIM_RTP]} + {2'b00, cfg_tim[`SCD_TIM_RP]};
       d_apw      <= wl_burst + {2'b00, tim_wr} + {2'b00, cfg_tim[`SCD_TIM_RP]};
       d_wtr_l    <= wl_burst + {2'b00, tim_wtr_l};
-      d_wtr_s    <= wl_burst + {2'b00, tim_wtr_s};
+      d_wtr_s    <= (wtr_s_full > ccd_s_ext) ? wtr_s_full : ccd_s_ext;
       d_r2r      <= BURST_CK + {2'b00, cfg_tim[`SCD_TIM_R2R_RANK]};
       d_w2w      <= burst_wr + {2'b00, cfg_tim[`SCD_TIM_W2W_RANK]};
       d_w2r      <= (w2r_full > rl_ext) ? w2r_full - rl_ext : 10'd0;

@@ -14,6 +14,7 @@ module scd_bank_lanes (
     input  wire [                        7:0] d_rrd_l,
     input  wire [                        7:0] d_rrd_s,
     input  wire [                        7:0] d_faw,
+    input  wire [                        7:0] d_ccd_s,
     input  wire [                        7:0] d_ccd_l,
     input  wire [                        7:0] d_rr,
     input  wire [                        7:0] d_ww,
@@ -46,6 +47,7 @@ module scd_bank_lanes (
     input  wire [            `SCD_PHASES-1:0] c_phase,
     input  wire                               c_write,
     input  wire [            `SCD_PHASES-1:0] m_phase,
+    input  wire                               m_rd,
     input  wire                               m_wr,
     input  wire                               m_srx,
     input  wire                               m_pdx,
@@ -97,6 +99,10 @@ module scd_bank_lanes (
 
   wire [         9:0] c_ap_delay = c_write ? d_apw : d_apr;
 
+  // The write timer of a rank takes tCCD_S from a read, so that a write
+  // after it waits tCCD_S also with a smaller TIM10.RTW.
+  wire [         7:0] c_ww_delay = c_write ? d_ww : d_ccd_s;
+
   scd_bank_delay #(
       .WIDTH(8),
       .COUNT(A_N8)
@@ -134,7 +140,7 @@ module scd_bank_lanes (
       .WIDTH(8),
       .COUNT(C_N8)
   ) u_c8 (
-      .delay({d_rtw, d_ww, d_rr, d_ccd_l, d_rtp}),
+      .delay({d_rtw, c_ww_delay, d_rr, d_ccd_l, d_rtp}),
       .phase(c_phase),
       .rem  (c8_rem),
       .mask (c8_mask),
@@ -159,6 +165,7 @@ module scd_bank_lanes (
       .COUNT(M_N8)
   ) u_m8 (
       .delay({
+        d_ccd_s,
         d_ckesr,
         d_cke,
         d_mrd,
@@ -221,6 +228,8 @@ module scd_bank_lanes (
   // ==========================================================================
   localparam M10_APR = `SCD_BSRC_M10_APR - `SCD_BSRC_M10_BASE;
   localparam M10_APW = `SCD_BSRC_M10_APW - `SCD_BSRC_M10_BASE;
+  localparam M8_WW = `SCD_BSRC_M8_WW - `SCD_BSRC_M8_BASE;
+  localparam M8_CCDS = `SCD_BSRC_M8_CCDS - `SCD_BSRC_M8_BASE;
   localparam M8_CKE = `SCD_BSRC_M8_CKE - `SCD_BSRC_M8_BASE;
   localparam M8_CKESR = `SCD_BSRC_M8_CKESR - `SCD_BSRC_M8_BASE;
   localparam M16_RFC = `SCD_BSRC_M16_RFC - `SCD_BSRC_M16_BASE;
@@ -256,6 +265,11 @@ module scd_bank_lanes (
   wire [   7:0] m_cke_rem = m_sre ? m8_rem[M8_CKESR*8+:8] : m8_rem[M8_CKE*8+:8];
   wire [NP-1:0] m_cke_mask = m_sre ? m8_mask[M8_CKESR*NP+:NP] : m8_mask[M8_CKE*NP+:NP];
   wire [NP-1:0] m_cke_soon = m_sre ? m8_soon[M8_CKESR*NP+:NP] : m8_soon[M8_CKE*NP+:NP];
+
+  // write timer after a read
+  wire [   7:0] m_ww_rem = m_rd ? m8_rem[M8_CCDS*8+:8] : m8_rem[M8_WW*8+:8];
+  wire [NP-1:0] m_ww_mask = m_rd ? m8_mask[M8_CCDS*NP+:NP] : m8_mask[M8_WW*NP+:NP];
+  wire [NP-1:0] m_ww_soon = m_rd ? m8_soon[M8_CCDS*NP+:NP] : m8_soon[M8_WW*NP+:NP];
 
   // ==========================================================================
   // Source bus
@@ -311,6 +325,9 @@ module scd_bank_lanes (
     src_rem[`SCD_BSRC_M_CKE*16+:16]  = {8'd0, m_cke_rem};
     src_mask[`SCD_BSRC_M_CKE*NP+:NP] = m_cke_mask;
     src_soon[`SCD_BSRC_M_CKE*NP+:NP] = m_cke_soon;
+    src_rem[`SCD_BSRC_M_WW*16+:16]   = {8'd0, m_ww_rem};
+    src_mask[`SCD_BSRC_M_WW*NP+:NP]  = m_ww_mask;
+    src_soon[`SCD_BSRC_M_WW*NP+:NP]  = m_ww_soon;
   end
 
 endmodule

@@ -108,7 +108,7 @@ module scd_bank_rank_timers #(
     `SCD_BSRC_M10_W2W,
     `SCD_BSRC_M10_R2R,
     `SCD_BSRC_M10_WTRS,
-    `SCD_BSRC_M8_WW,
+    `SCD_BSRC_M_WW,
     `SCD_BSRC_M8_RR,
     `SCD_BSRC_M8_RRDS
   };
@@ -133,8 +133,8 @@ module scd_bank_rank_timers #(
   assign b_upd[R_RRDS] = m_hit & m_act;
   assign a_upd[R_RR]   = c_hit & ~c_write;
   assign b_upd[R_RR]   = m_hit & m_rd;
-  assign a_upd[R_WW]   = c_hit & c_write;
-  assign b_upd[R_WW]   = m_hit & m_bus_wr;
+  assign a_upd[R_WW]   = c_hit;
+  assign b_upd[R_WW]   = m_hit & (m_bus_wr | m_rd);
   assign a_upd[R_WTRS] = c_hit & c_write;
   assign b_upd[R_WTRS] = m_hit & m_bus_wr;
 

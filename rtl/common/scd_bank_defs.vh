@@ -6,7 +6,7 @@
 
 // Source bus: a 16-bit load value and a phase mask per source
 `define SCD_BSRC_W 6
-`define SCD_BSRC_N 60
+`define SCD_BSRC_N 62
 
 // lane bases
 `define SCD_BSRC_A8_BASE 0
@@ -15,9 +15,9 @@
 `define SCD_BSRC_C8_BASE 7
 `define SCD_BSRC_C10_BASE 12
 `define SCD_BSRC_M8_BASE 22
-`define SCD_BSRC_M10_BASE 37
-`define SCD_BSRC_M16_BASE 49
-`define SCD_BSRC_M_BASE 56
+`define SCD_BSRC_M10_BASE 38
+`define SCD_BSRC_M16_BASE 50
+`define SCD_BSRC_M_BASE 57
 
 // activate lane, 8-bit
 `define SCD_BSRC_A_RCD 6'd0
@@ -67,36 +67,37 @@
 `define SCD_BSRC_M8_MRD 6'd34
 `define SCD_BSRC_M8_CKE 6'd35
 `define SCD_BSRC_M8_CKESR 6'd36
+`define SCD_BSRC_M8_CCDS 6'd37
 
 // maintenance lane, 10-bit
-`define SCD_BSRC_M10_WR 6'd37
-`define SCD_BSRC_M10_APR 6'd38
-`define SCD_BSRC_M10_WTRL 6'd39
-`define SCD_BSRC_M10_WTRS 6'd40
-`define SCD_BSRC_M10_R2R 6'd41
-`define SCD_BSRC_M10_W2W 6'd42
-`define SCD_BSRC_M10_W2R 6'd43
-`define SCD_BSRC_M10_RDPD 6'd44
-`define SCD_BSRC_M10_BUSYR 6'd45
-`define SCD_BSRC_M10_BUSYW 6'd46
-`define SCD_BSRC_M10_APW 6'd47
-`define SCD_BSRC_M10_RC 6'd48
+`define SCD_BSRC_M10_WR 6'd38
+`define SCD_BSRC_M10_APR 6'd39
+`define SCD_BSRC_M10_WTRL 6'd40
+`define SCD_BSRC_M10_WTRS 6'd41
+`define SCD_BSRC_M10_R2R 6'd42
+`define SCD_BSRC_M10_W2W 6'd43
+`define SCD_BSRC_M10_W2R 6'd44
+`define SCD_BSRC_M10_RDPD 6'd45
+`define SCD_BSRC_M10_BUSYR 6'd46
+`define SCD_BSRC_M10_BUSYW 6'd47
+`define SCD_BSRC_M10_APW 6'd48
+`define SCD_BSRC_M10_RC 6'd49
 
 // maintenance lane, 16-bit
-`define SCD_BSRC_M16_RFC 6'd49
-`define SCD_BSRC_M16_XS 6'd50
-`define SCD_BSRC_M16_XP 6'd51
-`define SCD_BSRC_M16_XPR 6'd52
-`define SCD_BSRC_M16_ZQINIT 6'd53
-`define SCD_BSRC_M16_ZQCS 6'd54
-`define SCD_BSRC_M16_XSDLL 6'd55
+`define SCD_BSRC_M16_RFC 6'd50
+`define SCD_BSRC_M16_XS 6'd51
+`define SCD_BSRC_M16_XP 6'd52
+`define SCD_BSRC_M16_XPR 6'd53
+`define SCD_BSRC_M16_ZQINIT 6'd54
+`define SCD_BSRC_M16_ZQCS 6'd55
+`define SCD_BSRC_M16_XSDLL 6'd56
 
 // maintenance selections
-`define SCD_BSRC_M_AP 6'd56
-`define SCD_BSRC_M_ANY 6'd57
-`define SCD_BSRC_M_CKE 6'd58
+`define SCD_BSRC_M_AP 6'd57
+`define SCD_BSRC_M_ANY 6'd58
+`define SCD_BSRC_M_CKE 6'd59
+`define SCD_BSRC_M_WW 6'd60
 
 // no load: zero count, every phase legal
-`define SCD_BSRC_IDLE 6'd59
-
+`define SCD_BSRC_IDLE 6'd61
 `endif

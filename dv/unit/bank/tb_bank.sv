@@ -1854,6 +1854,57 @@ module tb_bank_env #(
   endtask
 
   // --------------------------------------------------------------------------
+  // tCCD_S between a read and a write of one rank
+  // --------------------------------------------------------------------------
+  // A write after a read of the rank in another bank group waits tCCD_S even
+  // with a smaller TIM10.RTW, and a read after a write waits tCCD_S even when
+  // WL + BL + tWTR_S is shorter.
+  task automatic ccd_turn_case(input string what, input bit first_write, input int want);
+    longint first_ck;
+    longint second_ck;
+    int start;
+    start = log_q.size();
+    clear_sched();
+    offer_cas(first_write, 0, 0, 0, 40);
+    until_accepted({what, ": first column command"});
+    offer_cas(!first_write, 0, 1, 0, 41);
+    until_accepted({what, ": second column command"});
+    idle(2);
+    first_ck  = find_ck(first_write ? `SCD_CMD_WR : `SCD_CMD_RD, 0, start);
+    second_ck = find_ck(first_write ? `SCD_CMD_RD : `SCD_CMD_WR, 1, start);
+    if (first_ck == NEVER || second_ck == NEVER) fail({what, ": commands missing"});
+    else if (second_ck - first_ck != want)
+      fail($sformatf("%s: %0d CK apart, expected %0d", what, second_ck - first_ck, want));
+    $display("BPG%0d %-14s %0d CK apart", BPG, what, second_ck - first_ck);
+    idle(20);
+  endtask
+
+  task automatic test_ccd_turn();
+    cfg_feat = '0;
+    load_profile(PROFILE_DDR4_3200);
+    set_tim("RTW", 2);
+    set_tim("CCD_S", 7);
+    set_tim("CCD_L", 9);
+    do_reset();
+    tight_on = 1;
+    wake_ranks();
+    open_groups(0);
+    idle(10);
+    ccd_turn_case("RD then WR", 0, 7);
+
+    set_tim("WL", 2);
+    set_tim("WTR_S", 1);
+    set_tim("CCD_S", 10);
+    set_tim("CCD_L", 12);
+    do_reset();
+    wake_ranks();
+    open_groups(0);
+    idle(10);
+    ccd_turn_case("WR then RD", 1, 10);
+    load_profile(PROFILE_DDR4_3200);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Program
   // --------------------------------------------------------------------------
   int seed;
@@ -1925,6 +1976,7 @@ module tb_bank_env #(
       test_read_records();
       test_read_spacing();
       test_auto_precharge();
+      test_ccd_turn();
     end
     hint_on = 1;
     random_run("ddr4-3200", PROFILE_DDR4_3200, 0, 0, 0, 5000);

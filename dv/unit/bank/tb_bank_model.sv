@@ -284,6 +284,7 @@ package tb_bank_pkg;
           need(why, c, r_rd[r], t.ccd_s, "tCCD_S");
           need(why, c, r_rd[r], 4, "read burst");
           need(why, c, r_wr[r], t.wl + t.burst_wr + t.wtr_s, "WL+BL+tWTR_S");
+          need(why, c, r_wr[r], t.ccd_s, "tCCD_S after a write");
           need(why, c, r_srx[r], t.xsdll, "tXSDLL");
           need(why, c, r_sync[r], t.xsdll, "tDLLK after the sync pulse");
           // After a full run the next burst starts at least one CK after its end.
@@ -302,6 +303,7 @@ package tb_bank_pkg;
           need(why, c, b_act[b], t.rcd, "tRCD");
           need(why, c, g_cas[grp], t.ccd_l, "tCCD_L");
           need(why, c, r_wr[r], t.ccd_s, "tCCD_S");
+          need(why, c, r_rd[r], t.ccd_s, "tCCD_S after a read");
           need(why, c, r_wr[r], t.burst_wr, "write burst");
           for (int s = 0; s < ranks; s++) begin
             need(why, c, r_rd[s], t.rtw, "tRTW");
