@@ -693,7 +693,8 @@ rank, from any source and another MRS included, therefore waits
 WL + 4 + tMOD CK after a PDA MRS, or WL + 5 + tMOD CK with write CRC on
 (AL + CWL + BL/2 - 0.5 tCK + tMRD_PDA, rounded up). tMOD is used for both tMOD_PDA and
 tMRD_PDA, because it is never shorter than tMRD_PDA. The wait is capped at
-255 CK, which no DDR4 speed bin reaches.
+255 CK, which no DDR4 speed bin reaches. An MRS after a PDA MRS also waits
+tMRD where that is longer.
 
 7.2 Refresh and Power
 ---------------------

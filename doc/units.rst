@@ -172,7 +172,8 @@ copied as a software opcode.
 
 Two mode-register rules of the interface specification (sections 7.1 and
 8.4) are enforced by the bank unit for every source. After a PDA MRS every
-command of the rank waits WL + 5 + tMOD CK, and with ``FEATURE.CAPAR`` set
+command of the rank waits WL + 5 + tMOD CK (WL + 4 + tMOD without write CRC),
+an MRS also tMRD, and with ``FEATURE.CAPAR`` set
 no ACT reaches a rank for ``cfg_par_win`` + 5 clocks after an MRS of a
 source other than error recovery that changes the MPR, PDA or write
 leveling bit. The scheduler sees the second rule through ``bank_act_ok``.

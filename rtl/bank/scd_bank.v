@@ -149,6 +149,7 @@ module scd_bank #(
   wire [7:0] d_mod;
   wire [7:0] d_mod_pda;
   wire [7:0] d_mod_gear;
+  wire [7:0] d_mrd_pda;
   wire [7:0] d_mrd;
   wire [7:0] d_cke;
   wire [7:0] d_ckesr;
@@ -200,6 +201,7 @@ module scd_bank #(
       .d_mod       (d_mod),
       .d_mod_pda   (d_mod_pda),
       .d_mod_gear  (d_mod_gear),
+      .d_mrd_pda   (d_mrd_pda),
       .d_mrd       (d_mrd),
       .d_cke       (d_cke),
       .d_ckesr     (d_ckesr),
@@ -340,6 +342,7 @@ module scd_bank #(
       .d_mod       (d_mod),
       .d_mod_pda   (d_mod_pda),
       .d_mod_gear  (d_mod_gear),
+      .d_mrd_pda   (d_mrd_pda),
       .d_mrd       (d_mrd),
       .d_cke       (d_cke),
       .d_ckesr     (d_ckesr),

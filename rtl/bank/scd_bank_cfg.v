@@ -33,6 +33,7 @@ module scd_bank_cfg #(
     output reg  [               7:0] d_mod,
     output reg  [               7:0] d_mod_pda,
     output reg  [               7:0] d_mod_gear,
+    output reg  [               7:0] d_mrd_pda,
     output reg  [               7:0] d_mrd,
     output reg  [               7:0] d_cke,
     output reg  [               7:0] d_ckesr,
@@ -93,6 +94,11 @@ module scd_bank_cfg #(
   wire [ 9:0] ccd_s_ext = {2'b00, tim_ccd_s};
   wire [ 9:0] mod_pda_full = wl_burst + {2'b00, cfg_tim[`SCD_TIM_MOD]};
   wire [ 8:0] mod_gear_full = {1'b0, cfg_tim[`SCD_TIM_MOD]} + 9'd4;
+
+  // An MRS after a PDA MRS waits tMRD as well, which the fields allow to be
+  // longer than the PDA wait.
+  wire [ 7:0] mod_pda_sat = (mod_pda_full > 10'd255) ? 8'd255 : mod_pda_full[7:0];
+  wire [ 7:0] tim_mrd = cfg_tim[`SCD_TIM_MRD];
   wire [ 9:0] rl_ext = {2'b00, tim_rl};
   wire [ 1:0] fgr = cfg_feat[`SCD_FEAT_FGR];
 
@@ -140,6 +146,7 @@ module scd_bank_cfg #(
       d_mod      <= 8'd0;
       d_mod_pda  <= 8'd0;
       d_mod_gear <= 8'd0;
+      d_mrd_pda  <= 8'd0;
       d_mrd      <= 8'd0;
       d_cke      <= 8'd0;
       d_ckesr    <= 8'd0;
@@ -180,8 +187,9 @@ module scd_bank_cfg #(
       d_ww       <= (tim_ccd_s > burst_wr[7:0]) ? tim_ccd_s : burst_wr[7:0];
       d_rtw      <= cfg_tim[`SCD_TIM_RTW];
       d_mod      <= cfg_tim[`SCD_TIM_MOD];
-      d_mod_pda  <= (mod_pda_full > 10'd255) ? 8'd255 : mod_pda_full[7:0];
+      d_mod_pda  <= mod_pda_sat;
       d_mod_gear <= mod_gear_full[8] ? 8'd255 : mod_gear_full[7:0];
+      d_mrd_pda  <= (mod_pda_sat > tim_mrd) ? mod_pda_sat : tim_mrd;
       d_mrd      <= cfg_tim[`SCD_TIM_MRD];
       d_cke      <= cfg_tim[`SCD_TIM_CKE];
       d_ckesr    <= cfg_tim[`SCD_TIM_CKESR];

@@ -31,6 +31,7 @@ module scd_bank_timing #(
     input  wire [                  7:0] d_mod,
     input  wire [                  7:0] d_mod_pda,
     input  wire [                  7:0] d_mod_gear,
+    input  wire [                  7:0] d_mrd_pda,
     input  wire [                  7:0] d_mrd,
     input  wire [                  7:0] d_cke,
     input  wire [                  7:0] d_ckesr,
@@ -160,11 +161,11 @@ module scd_bank_timing #(
   // A PDA MRS changes its register only after the burst, so every later
   // command of the rank, another MRS included, waits WL, the burst and
   // tMOD_PDA, which is at least tMRD_PDA (JESD79-4, section Per DRAM
-  // Addressability).
+  // Addressability). An MRS waits tMRD too.
   // The gear-down sync pulse holds every command of the rank for
   // tCMD_GEAR, which is tMOD + 4 CK (JESD79-4, Gear-down Mode).
   wire [7:0] mod_delay = m_pda ? d_mod_pda : (m_sync ? d_mod_gear : d_mod);
-  wire [7:0] mrd_delay = m_pda ? d_mod_pda : (m_sync ? d_mod_gear : d_mrd);
+  wire [7:0] mrd_delay = m_pda ? d_mrd_pda : (m_sync ? d_mod_gear : d_mrd);
 
   scd_bank_lanes u_lanes (
       .d_rcd    (d_rcd),

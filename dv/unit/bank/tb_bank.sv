@@ -1905,6 +1905,60 @@ module tb_bank_env #(
   endtask
 
   // --------------------------------------------------------------------------
+  // Waits after a PDA MRS
+  // --------------------------------------------------------------------------
+  // Every later command of the rank, another MRS included, waits WL + 4 +
+  // tMOD after a PDA MRS, or WL + 5 + tMOD with write CRC. An MRS also
+  // waits tMRD, which the fields allow to be the longer wait.
+  task automatic test_pda_wait(input bit crc, input int mrd);
+    longint mrs_ck[$];
+    int start;
+    int want;
+    int want_mrs;
+    cfg_feat = '0;
+    cfg_feat[`SCD_FEAT_WCRC] = crc;
+    load_profile(PROFILE_DDR4_3200);
+    set_tim("WL", 20);
+    set_tim("MOD", 24);
+    set_tim("MRD", mrd);
+    do_reset();
+    tight_on = 1;
+    wake_ranks();
+    idle(10);
+    want = 20 + (crc ? 5 : 4) + 24;
+    want_mrs = (mrd > want) ? mrd : want;
+    start = log_q.size();
+    lock[0] = `SCD_MNT_INIT;
+    mq[`SCD_MNT_INIT].push_back(mk_mrs(0, 3, 'h10));
+    mq[`SCD_MNT_INIT].push_back(mk_mrs(0, 6, 'h15, 1));
+    mq[`SCD_MNT_INIT].push_back(mk_mrs(0, 6, 'h16, 1));
+    mq[`SCD_MNT_INIT].push_back(mk_mrs(0, 3, 'h00, 1));
+    run_mnt_only(400);
+    lock[0] = LOCK_NONE;
+    offer_act(0, 2, 1, 'h99);
+    until_accepted("PDA: ACT");
+    for (int i = start; i < log_q.size(); i++)
+      if (log_q[i].cmd == `SCD_CMD_MRS || log_q[i].cmd == `SCD_CMD_ACT) mrs_ck.push_back(log_ck[i]);
+    if (mrs_ck.size() != 5) fail($sformatf("PDA: %0d of 5 commands placed", mrs_ck.size()));
+    else begin
+      if (mrs_ck[1] - mrs_ck[0] != tim.mrd)
+        fail($sformatf("PDA: first PDA MRS %0d CK after MR3, tMRD %0d", mrs_ck[1] - mrs_ck[0],
+                       tim.mrd));
+      for (int i = 2; i < 5; i++)
+        if (mrs_ck[i] - mrs_ck[i-1] != ((i < 4) ? want_mrs : want))
+          fail($sformatf("PDA: command %0d %0d CK after a PDA MRS, expected %0d", i,
+                         mrs_ck[i] - mrs_ck[i-1], (i < 4) ? want_mrs : want));
+      $display("BPG%0d PDA waits     crc %0d tMRD %0d: MRS %0d and %0d, ACT %0d CK after a PDA MRS",
+               BPG, crc, mrd, mrs_ck[2] - mrs_ck[1], mrs_ck[3] - mrs_ck[2],
+               mrs_ck[4] - mrs_ck[3]);
+    end
+    offer_pre(0, 2, 1);
+    until_accepted("PDA: PRE");
+    idle(10);
+    cfg_feat = '0;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Program
   // --------------------------------------------------------------------------
   int seed;
@@ -1977,6 +2031,9 @@ module tb_bank_env #(
       test_read_spacing();
       test_auto_precharge();
       test_ccd_turn();
+      test_pda_wait(0, 8);
+      test_pda_wait(1, 8);
+      test_pda_wait(0, 60);
     end
     hint_on = 1;
     random_run("ddr4-3200", PROFILE_DDR4_3200, 0, 0, 0, 5000);
