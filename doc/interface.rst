@@ -1673,9 +1673,12 @@ consecutive clocks in which all of the following hold:
   includes the precharge that closes an idle page after its timeout,
 * no DRAM timing minimum started by an earlier command is still running.
 
-Every command after the apply therefore follows the commands before it by
-at least the old minimum plus 16 CK. A minimum must be raised by at most
-16 CK in one apply, and a larger change is made in several applies.
+The load restarts every minimum that it raises with the new value, as if a
+command had been placed at the start of the third clock after the load, and
+no command is placed up to the end of that clock. Every command after the
+apply therefore meets the new minimums against the commands before it,
+whatever the size of the change, and until a restarted minimum has run out
+a command can wait longer than the new minimum needs.
 
 Granting resumes in the clock after the load. A second APPLY write while
 one is pending is absorbed by the pending apply, and shadow writes that

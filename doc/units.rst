@@ -317,7 +317,13 @@ and its column offer in the clock after that is not a write.
 ``dfi_hold`` from the DFI unit stops the bank unit from placing anything new
 during a controller or PHY update, and so does ``apply_settle`` from the
 register unit in the clock after an apply has loaded the active copies,
-because the bank unit registers the timings once more. ``rd_tag_full`` and ``rd_tag_one`` from
+because the bank unit registers the timings once more. The timing inputs
+change only at such a load, with no timer running. A load that raises a
+derived delay, once a command has been issued since reset, restarts every
+timer loaded from that delay with the new value, as if a command had been
+placed in phase 0 of the second clock after ``apply_settle``, and the bank
+unit places nothing in the two clocks after ``apply_settle`` so that the
+restarted timers show. ``rd_tag_full`` and ``rd_tag_one`` from
 the data path stop it from placing a read, of any source, that would find no
 read record. Both are registered and count every record taken by a read
 that is on the slot bus, in the issue stage or outstanding, less the one

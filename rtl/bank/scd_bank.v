@@ -2,6 +2,7 @@
 // scd_bank.v : bank timing and command placement
 // ============================================================================
 `include "scd_defs.vh"
+`include "scd_bank_defs.vh"
 
 module scd_bank #(
     parameter RANKS           = 2,
@@ -103,11 +104,9 @@ module scd_bank #(
 
   // The sync pulse goes on phase 0 after a clock whose second half held no
   // command, so that the command bus shows a NOP for tGEAR_setup (2 CK)
-  // before it (JESD79-4, Gear-down Mode). A sync pulse that waited a clock
-  // keeps the second half of the next clock free.
+  // before it (JESD79-4, Gear-down Mode).
   wire    [NP-1:0] sync_allowed = {{(NP - 1) {1'b0}}, ~|m_slot_valid[NP-1:NP/2]};
   reg              sync_pending;
-  reg              sync_wait_reg;
   integer          source;
 
   always @(*) begin
@@ -120,15 +119,21 @@ module scd_bank #(
     end
   end
 
+  // Placement phases of the next clock within the grid. A sync pulse that
+  // waited a clock keeps the second half of the next clock free, and nothing
+  // is placed while the timers restart after a timing load.
+  wire          load_hold;
+  reg  [NP-1:0] place_mask_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      sync_wait_reg <= 1'b0;
+      place_mask_reg <= PHASES_1N;
     end else begin
-      sync_wait_reg <= sync_pending;
+      place_mask_reg <= (sync_pending ? PHASES_FIRST : PHASES_1N) & {NP{~load_hold}};
     end
   end
 
-  wire [NP-1:0] place_allowed = sync_wait_reg ? (allowed & PHASES_FIRST) : allowed;
+  wire [NP-1:0] place_allowed = allowed & place_mask_reg;
 
   // ==========================================================================
   // Derived delays
@@ -175,6 +180,25 @@ module scd_bank #(
   wire [9:0] d_rdlat1;
   wire [9:0] d_run_01;
   wire [9:0] d_run_10;
+  wire [`SCD_BSRC_RST_N-1:0] restart;
+  wire [9:0] r_ap;
+  wire [7:0] r_ww;
+  wire [7:0] r_mod;
+  wire [7:0] r_mrd;
+  wire [7:0] r_cke;
+  wire [15:0] r_any;
+
+  // A timing load after the first issued command restarts the timers of
+  // every raised delay.
+  reg issued_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issued_reg <= 1'b0;
+    end else if (|m_slot_valid) begin
+      issued_reg <= 1'b1;
+    end
+  end
 
   scd_bank_cfg #(
       .WCRC_EN(WCRC_EN)
@@ -185,6 +209,7 @@ module scd_bank #(
       .cfg_feat    (cfg_feat),
       .cfg_rdlat_r0(cfg_rdlat_r0),
       .cfg_rdlat_r1(cfg_rdlat_r1),
+      .issued      (issued_reg),
       .d_rcd       (d_rcd),
       .d_ras       (d_ras),
       .d_rc        (d_rc),
@@ -226,7 +251,15 @@ module scd_bank #(
       .d_xp        (d_xp),
       .d_xpr       (d_xpr),
       .d_zqinit    (d_zqinit),
-      .d_zqcs      (d_zqcs)
+      .d_zqcs      (d_zqcs),
+      .restart     (restart),
+      .r_ap        (r_ap),
+      .r_ww        (r_ww),
+      .r_mod       (r_mod),
+      .r_mrd       (r_mrd),
+      .r_cke       (r_cke),
+      .r_any       (r_any),
+      .load_hold   (load_hold)
   );
 
   // ==========================================================================
@@ -368,6 +401,13 @@ module scd_bank #(
       .d_rdlat1    (d_rdlat1),
       .d_run_01    (d_run_01),
       .d_run_10    (d_run_10),
+      .restart     (restart),
+      .r_ap        (r_ap),
+      .r_ww        (r_ww),
+      .r_mod       (r_mod),
+      .r_mrd       (r_mrd),
+      .r_cke       (r_cke),
+      .r_any       (r_any),
       .m_phase     (m_phase),
       .m_cmd       (m_cmd),
       .m_rank      (m_rank),

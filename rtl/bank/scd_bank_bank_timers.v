@@ -11,6 +11,7 @@ module scd_bank_bank_timers (
     input  wire [         `SCD_BSRC_N*16-1:0] src_rem,
     input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask,
     input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_soon,
+    input  wire [        `SCD_BSRC_RST_N-1:0] restart,
     // commands placed on this bank
     input  wire                               a_hit,
     input  wire                               p_hit,
@@ -87,6 +88,15 @@ module scd_bank_bank_timers (
     `SCD_BSRC_M8_RAS,
     `SCD_BSRC_M8_RCD
   };
+  localparam [K_N*`SCD_BSRC_W-1:0] K_R_SRC = {
+    `SCD_BSRC_R_AP,
+    `SCD_BSRC_R_RP,
+    `SCD_BSRC_R_WR,
+    `SCD_BSRC_R_RTP,
+    `SCD_BSRC_R_RC,
+    `SCD_BSRC_R_RAS,
+    `SCD_BSRC_R_RCD
+  };
 
   wire [   K_N-1:0] a_upd;
   wire [   K_N-1:0] b_upd;
@@ -115,7 +125,8 @@ module scd_bank_bank_timers (
       .COUNT (K_N),
       .WIDTHS(K_WIDTHS),
       .A_SRC (K_A_SRC),
-      .B_SRC (K_B_SRC)
+      .B_SRC (K_B_SRC),
+      .R_SRC (K_R_SRC)
   ) u_timers (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -124,6 +135,7 @@ module scd_bank_bank_timers (
       .src_soon(src_soon),
       .a_upd   (a_upd),
       .b_upd   (b_upd),
+      .restart (restart),
       .mask    (t_mask),
       .soon    (t_hint)
   );

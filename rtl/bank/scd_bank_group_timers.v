@@ -10,6 +10,7 @@ module scd_bank_group_timers (
     input  wire [         `SCD_BSRC_N*16-1:0] src_rem,
     input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask,
     input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_soon,
+    input  wire [        `SCD_BSRC_RST_N-1:0] restart,
     // commands placed in this group
     input  wire                               a_hit,
     input  wire                               c_hit,
@@ -45,6 +46,7 @@ module scd_bank_group_timers (
   localparam [G_N*`SCD_BSRC_W-1:0] G_B_SRC = {
     `SCD_BSRC_M10_WTRL, `SCD_BSRC_M8_CCDL, `SCD_BSRC_M8_RRDL
   };
+  localparam [G_N*`SCD_BSRC_W-1:0] G_R_SRC = {`SCD_BSRC_R_WTRL, `SCD_BSRC_R_CCDL, `SCD_BSRC_R_RRDL};
 
   wire [   G_N-1:0] a_upd;
   wire [   G_N-1:0] b_upd;
@@ -62,7 +64,8 @@ module scd_bank_group_timers (
       .COUNT (G_N),
       .WIDTHS(G_WIDTHS),
       .A_SRC (G_A_SRC),
-      .B_SRC (G_B_SRC)
+      .B_SRC (G_B_SRC),
+      .R_SRC (G_R_SRC)
   ) u_timers (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -71,6 +74,7 @@ module scd_bank_group_timers (
       .src_soon(src_soon),
       .a_upd   (a_upd),
       .b_upd   (b_upd),
+      .restart (restart),
       .mask    (t_mask),
       .soon    (t_hint)
   );

@@ -41,6 +41,13 @@ module scd_bank_lanes (
     input  wire [                       15:0] d_xpr,
     input  wire [                       15:0] d_zqinit,
     input  wire [                       15:0] d_zqcs,
+    // restart delays of the timers loaded from several delays
+    input  wire [                        9:0] r_ap,
+    input  wire [                        7:0] r_ww,
+    input  wire [                        7:0] r_mod,
+    input  wire [                        7:0] r_mrd,
+    input  wire [                        7:0] r_cke,
+    input  wire [                       15:0] r_any,
     // placed commands
     input  wire [            `SCD_PHASES-1:0] a_phase,
     input  wire [            `SCD_PHASES-1:0] p_phase,
@@ -68,6 +75,12 @@ module scd_bank_lanes (
   localparam M_N8 = `SCD_BSRC_M10_BASE - `SCD_BSRC_M8_BASE;
   localparam M_N10 = `SCD_BSRC_M16_BASE - `SCD_BSRC_M10_BASE;
   localparam M_N16 = `SCD_BSRC_M_BASE - `SCD_BSRC_M16_BASE;
+  localparam R_N8 = `SCD_BSRC_R10_BASE - `SCD_BSRC_R8_BASE;
+  localparam R_N10 = `SCD_BSRC_R16_BASE - `SCD_BSRC_R10_BASE;
+  localparam R_N16 = `SCD_BSRC_IDLE - `SCD_BSRC_R16_BASE;
+
+  // A restart counts as a command in phase 0 of its clock.
+  localparam [NP-1:0] RESTART_PHASE = 4'b0001;
 
   // ==========================================================================
   // Load values per lane
@@ -96,6 +109,15 @@ module scd_bank_lanes (
   wire [M_N16*16-1:0] m16_rem;
   wire [M_N16*NP-1:0] m16_mask;
   wire [M_N16*NP-1:0] m16_soon;
+  wire [  R_N8*8-1:0] r8_rem;
+  wire [ R_N8*NP-1:0] r8_mask;
+  wire [ R_N8*NP-1:0] r8_soon;
+  wire [R_N10*10-1:0] r10_rem;
+  wire [R_N10*NP-1:0] r10_mask;
+  wire [R_N10*NP-1:0] r10_soon;
+  wire [R_N16*16-1:0] r16_rem;
+  wire [R_N16*NP-1:0] r16_mask;
+  wire [R_N16*NP-1:0] r16_soon;
 
   wire [         9:0] c_ap_delay = c_write ? d_apw : d_apr;
 
@@ -223,6 +245,55 @@ module scd_bank_lanes (
       .soon (m16_soon)
   );
 
+  // restarts after a timing load
+  scd_bank_delay #(
+      .WIDTH(8),
+      .COUNT(R_N8)
+  ) u_r8 (
+      .delay({
+        d_rtw,
+        d_faw,
+        r_cke,
+        r_mrd,
+        r_mod,
+        r_ww,
+        d_rr,
+        d_rrd_s,
+        d_ccd_l,
+        d_rrd_l,
+        d_rp,
+        d_rtp,
+        d_ras,
+        d_rcd
+      }),
+      .phase(RESTART_PHASE),
+      .rem(r8_rem),
+      .mask(r8_mask),
+      .soon(r8_soon)
+  );
+
+  scd_bank_delay #(
+      .WIDTH(10),
+      .COUNT(R_N10)
+  ) u_r10 (
+      .delay({d_rdpd, d_w2r, d_w2w, d_r2r, d_wtr_s, d_wtr_l, r_ap, d_wr, d_rc}),
+      .phase(RESTART_PHASE),
+      .rem  (r10_rem),
+      .mask (r10_mask),
+      .soon (r10_soon)
+  );
+
+  scd_bank_delay #(
+      .WIDTH(16),
+      .COUNT(R_N16)
+  ) u_r16 (
+      .delay({d_xsdll, r_any}),
+      .phase(RESTART_PHASE),
+      .rem  (r16_rem),
+      .mask (r16_mask),
+      .soon (r16_soon)
+  );
+
   // ==========================================================================
   // Maintenance selections
   // ==========================================================================
@@ -328,6 +399,21 @@ module scd_bank_lanes (
     src_rem[`SCD_BSRC_M_WW*16+:16]   = {8'd0, m_ww_rem};
     src_mask[`SCD_BSRC_M_WW*NP+:NP]  = m_ww_mask;
     src_soon[`SCD_BSRC_M_WW*NP+:NP]  = m_ww_soon;
+    for (k = 0; k < R_N8; k = k + 1) begin
+      src_rem[(`SCD_BSRC_R8_BASE+k)*16+:16]  = {8'd0, r8_rem[k*8+:8]};
+      src_mask[(`SCD_BSRC_R8_BASE+k)*NP+:NP] = r8_mask[k*NP+:NP];
+      src_soon[(`SCD_BSRC_R8_BASE+k)*NP+:NP] = r8_soon[k*NP+:NP];
+    end
+    for (k = 0; k < R_N10; k = k + 1) begin
+      src_rem[(`SCD_BSRC_R10_BASE+k)*16+:16]  = {6'd0, r10_rem[k*10+:10]};
+      src_mask[(`SCD_BSRC_R10_BASE+k)*NP+:NP] = r10_mask[k*NP+:NP];
+      src_soon[(`SCD_BSRC_R10_BASE+k)*NP+:NP] = r10_soon[k*NP+:NP];
+    end
+    for (k = 0; k < R_N16; k = k + 1) begin
+      src_rem[(`SCD_BSRC_R16_BASE+k)*16+:16]  = r16_rem[k*16+:16];
+      src_mask[(`SCD_BSRC_R16_BASE+k)*NP+:NP] = r16_mask[k*NP+:NP];
+      src_soon[(`SCD_BSRC_R16_BASE+k)*NP+:NP] = r16_soon[k*NP+:NP];
+    end
   end
 
 endmodule

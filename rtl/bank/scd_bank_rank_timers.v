@@ -12,6 +12,7 @@ module scd_bank_rank_timers #(
     input  wire [         `SCD_BSRC_N*16-1:0] src_rem,
     input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_mask,
     input  wire [`SCD_BSRC_N*`SCD_PHASES-1:0] src_soon,
+    input  wire [        `SCD_BSRC_RST_N-1:0] restart,
     // placed commands
     input  wire                               a_placed,
     input  wire                               a_rank,
@@ -112,6 +113,22 @@ module scd_bank_rank_timers #(
     `SCD_BSRC_M8_RR,
     `SCD_BSRC_M8_RRDS
   };
+  localparam [R_N*`SCD_BSRC_W-1:0] R_R_SRC = {
+    `SCD_BSRC_R_WR,
+    `SCD_BSRC_R_RDPD,
+    `SCD_BSRC_R_CKE,
+    `SCD_BSRC_R_DLL,
+    `SCD_BSRC_R_MRD,
+    `SCD_BSRC_R_MOD,
+    `SCD_BSRC_R_ANY,
+    `SCD_BSRC_R_W2R,
+    `SCD_BSRC_R_W2W,
+    `SCD_BSRC_R_R2R,
+    `SCD_BSRC_R_WTRS,
+    `SCD_BSRC_R_WW,
+    `SCD_BSRC_R_RR,
+    `SCD_BSRC_R_RRDS
+  };
 
   // ==========================================================================
   // Updates
@@ -168,7 +185,8 @@ module scd_bank_rank_timers #(
       .COUNT (R_N),
       .WIDTHS(R_WIDTHS),
       .A_SRC (R_A_SRC),
-      .B_SRC (R_B_SRC)
+      .B_SRC (R_B_SRC),
+      .R_SRC (R_R_SRC)
   ) u_timers (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -177,6 +195,7 @@ module scd_bank_rank_timers #(
       .src_soon(src_soon),
       .a_upd   (a_upd),
       .b_upd   (b_upd),
+      .restart (restart),
       .mask    (t_mask),
       .soon    (t_hint)
   );
@@ -204,7 +223,8 @@ module scd_bank_rank_timers #(
       .COUNT (4),
       .WIDTHS({4{5'd8}}),
       .A_SRC ({4{`SCD_BSRC_A_FAW}}),
-      .B_SRC ({4{`SCD_BSRC_M8_FAW}})
+      .B_SRC ({4{`SCD_BSRC_M8_FAW}}),
+      .R_SRC ({4{`SCD_BSRC_R_FAW}})
   ) u_faw (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -213,6 +233,7 @@ module scd_bank_rank_timers #(
       .src_soon(src_soon),
       .a_upd   (faw_a_upd),
       .b_upd   (faw_b_upd),
+      .restart (restart),
       .mask    (faw_ring_mask),
       .soon    (faw_ring_hint)
   );

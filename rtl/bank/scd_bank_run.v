@@ -194,6 +194,10 @@ module scd_bank_run #(
           .b_rem (m_rem),
           .b_mask(m_mask),
           .b_soon(m_soon),
+          .r_upd (1'b0),
+          .r_rem (10'd0),
+          .r_mask({NP{1'b1}}),
+          .r_soon({NP{1'b1}}),
           .mask  (wait_mask),
           .soon  (run_hint[t*NP+:NP])
       );

@@ -16,6 +16,10 @@ module scd_bank_timer #(
     input  wire [      WIDTH-1:0] b_rem,
     input  wire [`SCD_PHASES-1:0] b_mask,
     input  wire [`SCD_PHASES-1:0] b_soon,
+    input  wire                   r_upd,
+    input  wire [      WIDTH-1:0] r_rem,
+    input  wire [`SCD_PHASES-1:0] r_mask,
+    input  wire [`SCD_PHASES-1:0] r_soon,
     output wire [`SCD_PHASES-1:0] mask,
     output wire [`SCD_PHASES-1:0] soon
 );
@@ -55,16 +59,22 @@ module scd_bank_timer #(
   // --------------------------------------------------------------------------
   // Update
   // --------------------------------------------------------------------------
-  // The two sources never load one timer in the same clock.
+  // The two command sources never load one timer in the same clock. The
+  // restart after a timing load comes last, because it is formed from
+  // registers only and no command is placed in its clock.
+  wire [WIDTH-1:0] rem_idle = r_upd ? r_rem : rem_dec;
+  wire [      3:0] mask_idle = r_upd ? r_mask : idle_mask;
+  wire [      3:0] soon_idle = r_upd ? r_soon : hint;
+
   always @(*) begin
-    rem_next = a_upd ? a_rem : b_upd ? b_rem : rem_dec;
+    rem_next = a_upd ? a_rem : b_upd ? b_rem : rem_idle;
   end
 
   wire [3:0] mask_next;
   wire [3:0] soon_next;
 
-  assign mask_next = a_upd ? a_mask : b_upd ? b_mask : idle_mask;
-  assign soon_next = a_upd ? a_soon : b_upd ? b_soon : hint;
+  assign mask_next = a_upd ? a_mask : b_upd ? b_mask : mask_idle;
+  assign soon_next = a_upd ? a_soon : b_upd ? b_soon : soon_idle;
   assign mask      = mask_reg;
   assign soon      = soon_reg;
 

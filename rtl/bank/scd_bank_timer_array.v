@@ -10,7 +10,9 @@ module scd_bank_timer_array #(
     parameter WIDTHS = {COUNT{5'd8}},
     // load source of each timer for its scheduler and maintenance updates
     parameter A_SRC  = {COUNT{`SCD_BSRC_IDLE}},
-    parameter B_SRC  = {COUNT{`SCD_BSRC_IDLE}}
+    parameter B_SRC  = {COUNT{`SCD_BSRC_IDLE}},
+    // restart source of each timer at a timing load
+    parameter R_SRC  = {COUNT{`SCD_BSRC_IDLE}}
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
@@ -21,6 +23,9 @@ module scd_bank_timer_array #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                  COUNT-1:0] a_upd,
     input  wire [                  COUNT-1:0] b_upd,
+    /* verilator lint_off UNUSEDSIGNAL */  // each array reads only its own restarts
+    input  wire [        `SCD_BSRC_RST_N-1:0] restart,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [      COUNT*`SCD_PHASES-1:0] mask,
     output wire [      COUNT*`SCD_PHASES-1:0] soon
 );
@@ -34,6 +39,9 @@ module scd_bank_timer_array #(
       localparam WIDTH = WIDTHS[k*5+:5];
       localparam [SRC_W-1:0] A = A_SRC[k*SRC_W+:SRC_W];
       localparam [SRC_W-1:0] B = B_SRC[k*SRC_W+:SRC_W];
+      localparam [SRC_W-1:0] R = R_SRC[k*SRC_W+:SRC_W];
+      localparam R_ON = (R != `SCD_BSRC_IDLE);
+      localparam R_BIT = R_ON ? R - `SCD_BSRC_R8_BASE : 0;
 
       scd_bank_timer #(
           .WIDTH(WIDTH)
@@ -48,6 +56,10 @@ module scd_bank_timer_array #(
           .b_rem (src_rem[B*16+:WIDTH]),
           .b_mask(src_mask[B*NP+:NP]),
           .b_soon(src_soon[B*NP+:NP]),
+          .r_upd (R_ON && restart[R_BIT]),
+          .r_rem (src_rem[R*16+:WIDTH]),
+          .r_mask(src_mask[R*NP+:NP]),
+          .r_soon(src_soon[R*NP+:NP]),
           .mask  (mask[k*NP+:NP]),
           .soon  (soon[k*NP+:NP])
       );

@@ -57,6 +57,14 @@ module scd_bank_timing #(
     input  wire [                  9:0] d_rdlat1,
     input  wire [                  9:0] d_run_01,
     input  wire [                  9:0] d_run_10,
+    // restarts after a timing load
+    input  wire [  `SCD_BSRC_RST_N-1:0] restart,
+    input  wire [                  9:0] r_ap,
+    input  wire [                  7:0] r_ww,
+    input  wire [                  7:0] r_mod,
+    input  wire [                  7:0] r_mrd,
+    input  wire [                  7:0] r_cke,
+    input  wire [                 15:0] r_any,
     // placed maintenance command
     input  wire [      `SCD_PHASES-1:0] m_phase,
     input  wire [       `SCD_CMD_W-1:0] m_cmd,
@@ -203,6 +211,12 @@ module scd_bank_timing #(
       .d_xpr    (d_xpr),
       .d_zqinit (d_zqinit),
       .d_zqcs   (d_zqcs),
+      .r_ap     (r_ap),
+      .r_ww     (r_ww),
+      .r_mod    (r_mod),
+      .r_mrd    (r_mrd),
+      .r_cke    (r_cke),
+      .r_any    (r_any),
       .a_phase  (a_phase),
       .p_phase  (p_phase),
       .c_phase  (c_phase),
@@ -247,7 +261,8 @@ module scd_bank_timing #(
       .COUNT (B_N),
       .WIDTHS({5'd8, 5'd10, 5'd10}),
       .A_SRC ({`SCD_BSRC_C8_RTW, `SCD_BSRC_C10_BUSYW, `SCD_BSRC_C10_BUSYR}),
-      .B_SRC ({`SCD_BSRC_M8_RTW, `SCD_BSRC_M10_BUSYW, `SCD_BSRC_M10_BUSYR})
+      .B_SRC ({`SCD_BSRC_M8_RTW, `SCD_BSRC_M10_BUSYW, `SCD_BSRC_M10_BUSYR}),
+      .R_SRC ({`SCD_BSRC_R_RTW, `SCD_BSRC_IDLE, `SCD_BSRC_IDLE})
   ) u_bus_timers (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -256,6 +271,7 @@ module scd_bank_timing #(
       .src_soon(src_soon),
       .a_upd   (bus_a_upd),
       .b_upd   (bus_b_upd),
+      .restart (restart),
       .mask    (bus_mask),
       .soon    (bus_hint)
   );
@@ -315,6 +331,7 @@ module scd_bank_timing #(
           .src_rem    (src_rem),
           .src_mask   (src_mask),
           .src_soon   (src_soon),
+          .restart    (restart),
           .a_placed   (a_placed),
           .a_rank     (a_rank),
           .c_placed   (c_placed),
@@ -373,6 +390,7 @@ module scd_bank_timing #(
           .src_rem (src_rem),
           .src_mask(src_mask),
           .src_soon(src_soon),
+          .restart (restart),
           .a_hit   (a_group_hit[g]),
           .c_hit   (c_group_hit[g]),
           .c_write (c_write),
@@ -410,6 +428,7 @@ module scd_bank_timing #(
           .src_rem       (src_rem),
           .src_mask      (src_mask),
           .src_soon      (src_soon),
+          .restart       (restart),
           .a_hit         (a_bank_hit[b]),
           .p_hit         (p_bank_hit[b]),
           .c_hit         (c_bank_hit[b]),

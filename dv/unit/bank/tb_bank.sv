@@ -82,6 +82,7 @@ module tb_bank_env #(
   logic [             NP*RANKS-1:0] slot_cke;
   logic                             slot_reset_n;
   logic                             bus_idle;
+  logic                             timers_idle;
   logic [                RANKS-1:0] rank_gear_wait;
 
   scd_bank #(
@@ -147,6 +148,7 @@ module tb_bank_env #(
       .m_slot_cke    (slot_cke),
       .m_slot_reset_n(slot_reset_n),
       .bus_idle      (bus_idle),
+      .timers_idle   (timers_idle),
       .rank_gear_wait(rank_gear_wait)
   );
 
@@ -671,6 +673,26 @@ module tb_bank_env #(
     endcase
   endtask
 
+  // Raises one field by a number of CK, at most to its largest value
+  task automatic raise_tim(input string name, input int by);
+    logic [`SCD_CFG_TIM_W-1:0] keep;
+    logic [`SCD_CFG_TIM_W-1:0] field;
+    int shift;
+    longint value;
+    longint top;
+    keep  = cfg_tim;
+    cfg_tim = '0;
+    set_tim(name, -1);
+    field = cfg_tim;
+    cfg_tim = keep;
+    shift = 0;
+    while (!field[shift]) shift++;
+    top   = (longint'(1) << $countones(field)) - 1;
+    value = longint'((keep & field) >> shift) + by;
+    if (value > top) value = top;
+    set_tim(name, int'(value));
+  endtask
+
   localparam int PROFILE_DDR4_3200 = 0;
   localparam int PROFILE_MIN = 1;
   localparam int PROFILE_MAX = 2;
@@ -980,12 +1002,181 @@ module tb_bank_env #(
   endtask
 
   // --------------------------------------------------------------------------
+  // Register apply
+  // --------------------------------------------------------------------------
+  // The apply of the register unit: no new traffic, a safe point of four
+  // clocks with no timer running, the data bus idle and no maintenance
+  // request, the load, and a placement hold in the clock after it. The
+  // model checks every later command against the new values. The bank unit
+  // may hold commands after the load for as long as the largest delay, so
+  // the exact placement and hint checks pause for that long.
+  int relax;
+  int applies;
+  bit relax_hint;
+
+  task automatic wait_safe_point(input string what);
+    int quiet;
+    int n;
+    offer_sched = 0;
+    clear_sched();
+    dfi_hold = 0;
+    rd_tag_full = 0;
+    rd_tag_one = 0;
+    n = 0;
+    quiet = 0;
+    while (quiet < 4 && n < 60000) begin
+      clear_sched();
+      drive_mnt();
+      #1;
+      if (timers_idle && bus_idle && mnt_valid == '0) quiet++;
+      else quiet = 0;
+      tick();
+      release_locks();
+      n++;
+    end
+    if (n >= 60000) fail({what, ": no safe point"});
+  endtask
+
+  task automatic load_timings(input logic [`SCD_CFG_TIM_W-1:0] value);
+    int most;
+    int waits[$];
+    cfg_tim = value;
+    tim = decode_tim(cfg_tim, cfg_feat, 1, cfg_dfi);
+    model.t = tim;
+    if (relax == 0) relax_hint = hint_on;
+    tight_on = 0;
+    hint_on = 0;
+    dfi_hold = 1;
+    clear_sched();
+    drive_mnt();
+    tick();
+    dfi_hold = 0;
+    waits = '{tim.rc, tim.ras + tim.rp, tim.wl + tim.burst_wr + tim.wr + tim.rp, tim.faw,
+              tim.wl + tim.burst_wr + tim.mod_t, tim.mod_t + 4, tim.rfc, tim.xs, tim.xsdll, tim.xp,
+              tim.xpr, tim.zqinit, tim.zqcs, tim.cke, tim.ckesr, tim.rl + 5,
+              tim.wl + tim.burst_wr + tim.w2r, tim.wl + tim.burst_wr + tim.wtr_l, 255};
+    most = 0;
+    foreach (waits[i]) if (waits[i] > most) most = waits[i];
+    relax = most / 4 + 8;
+    applies++;
+    if ($test$plusargs("apply_trace")) $display("BPG%0d apply %0d loaded at cycle %0d", BPG, applies, cyc);
+  endtask
+
+  // exact checks again once every restarted timer has run out
+  task automatic relax_step();
+    if (relax > 0) begin
+      relax--;
+      if (relax == 0) begin
+        tight_on = 1;
+        hint_on  = relax_hint;
+      end
+    end
+  endtask
+
+  // Every field but RL and PL is set back to its profile value or raised by
+  // 17 to 160 CK.
+  task automatic apply_raise(input logic [`SCD_CFG_TIM_W-1:0] base);
+    static
+    string
+    names[33] = '{
+        "RCD",
+        "RP",
+        "RAS",
+        "RC",
+        "RTP",
+        "WR",
+        "CCD_S",
+        "CCD_L",
+        "RRD_S",
+        "RRD_L",
+        "WTR_S",
+        "WTR_L",
+        "FAW",
+        "WL",
+        "RFC1",
+        "RFC2",
+        "RFC4",
+        "XP",
+        "CKE",
+        "CKESR",
+        "MOD",
+        "XS",
+        "XSDLL",
+        "ZQINIT",
+        "ZQCS",
+        "MRD",
+        "RTW",
+        "R2R",
+        "W2W",
+        "W2R",
+        "WR_CRC_DM",
+        "WTR_S_CRC_DM",
+        "WTR_L_CRC_DM"
+    };
+    wait_safe_point("apply");
+    cfg_tim = base;
+    foreach (names[i]) if ($urandom_range(1)) raise_tim(names[i], $urandom_range(160, 17));
+    load_timings(cfg_tim);
+    offer_sched = 1;
+  endtask
+
+  // The minimal-build example: TIM0 0x4a341616 to 0xcd963738 after a PRE,
+  // tRP 22 to 55 and tRC 74 to 205.
+  task automatic test_apply_example();
+    longint act0;
+    longint pre0;
+    longint act1;
+    logic [`SCD_CFG_TIM_W-1:0] next;
+    cfg_feat = '0;
+    load_profile(PROFILE_DDR4_3200);
+    cfg_tim[`SCD_TIM_RCD] = 8'h16;
+    cfg_tim[`SCD_TIM_RP]  = 8'h16;
+    cfg_tim[`SCD_TIM_RAS] = 8'h34;
+    cfg_tim[`SCD_TIM_RC]  = 8'h4a;
+    do_reset();
+    tight_on = 1;
+    wake_ranks();
+    idle(4);
+    offer_act(0, 0, 0, 'h123);
+    until_accepted("apply example: ACT");
+    offer_pre(0, 0, 0);
+    until_accepted("apply example: PRE");
+    idle(2);
+    act0 = last_ck[`SCD_CMD_ACT];
+    pre0 = last_ck[`SCD_CMD_PRE];
+    wait_safe_point("apply example");
+    next = cfg_tim;
+    next[`SCD_TIM_RCD] = 8'h38;
+    next[`SCD_TIM_RP]  = 8'h37;
+    next[`SCD_TIM_RAS] = 8'h96;
+    next[`SCD_TIM_RC]  = 8'hcd;
+    load_timings(next);
+    offer_act(0, 0, 0, 'h124);
+    until_accepted("apply example: ACT after the load");
+    idle(2);
+    act1 = last_ck[`SCD_CMD_ACT];
+    if (act1 - pre0 < 55 || act1 - act0 < 205)
+      fail($sformatf("apply example: ACT %0d CK after the PRE and %0d after the ACT, tRP 55 tRC 205",
+                     act1 - pre0, act1 - act0));
+    $display("BPG%0d apply example: ACT %0d CK after the PRE and %0d CK after the ACT", BPG,
+             act1 - pre0, act1 - act0);
+    offer_pre(0, 0, 0);
+    until_accepted("apply example: PRE after the load");
+    while (relax > 0) begin
+      idle(1);
+      relax_step();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random run
   // --------------------------------------------------------------------------
   task automatic random_run(input string name, input int profile, input bit gear, input bit crc,
-                            input int fgr, input int cycles, input bit dm = 0);
+                            input int fgr, input int cycles, input bit dm = 0,
+                            input int apply_every = 0);
     int count0[16];
     int min_count;
+    logic [`SCD_CFG_TIM_W-1:0] base;
     cfg_feat = '0;
     par_win = 8'd11;
     cfg_feat[`SCD_FEAT_GEAR_DOWN] = gear;
@@ -1014,7 +1205,10 @@ module tb_bank_env #(
     run_mnt_only(40000);
 
     offer_sched = 1;
+    base = cfg_tim;
     for (int n = 0; n < cycles; n++) begin
+      if (apply_every > 0 && n % apply_every == apply_every - 1) apply_raise(base);
+      relax_step();
       start_sequences();
       drive_sched_random();
       drive_mnt();
@@ -1028,6 +1222,10 @@ module tb_bank_env #(
     rd_tag_full = 0;
     rd_tag_one = 0;
     offer_sched = 0;
+    while (relax > 0) begin
+      idle(1);
+      relax_step();
+    end
 
     // drain
     for (int n = 0; n < 60000; n++) begin
@@ -1973,6 +2171,8 @@ module tb_bank_env #(
     offer_sched = 0;
     tight_on = 0;
     hint_on = 0;
+    relax = 0;
+    applies = 0;
     foreach (counts[i]) counts[i] = 0;
     foreach (last_ck[i]) last_ck[i] = NEVER;
     model = new(RANKS, BPG);
@@ -2034,6 +2234,7 @@ module tb_bank_env #(
       test_pda_wait(0, 8);
       test_pda_wait(1, 8);
       test_pda_wait(0, 60);
+      test_apply_example();
     end
     hint_on = 1;
     random_run("ddr4-3200", PROFILE_DDR4_3200, 0, 0, 0, 5000);
@@ -2043,13 +2244,15 @@ module tb_bank_env #(
     random_run("crc-dm-rand", PROFILE_RANDOM, 0, 1, 0, 3000, 1);
     random_run("gear-down", PROFILE_DDR4_3200, 1, 1, 2, 3000);
     random_run("short-rc", PROFILE_SHORT_RC, 0, $urandom_range(1), 0, 3000);
+    random_run("apply", PROFILE_DDR4_3200, 0, $urandom_range(1), 0, 6000, 0, 400);
+    random_run("apply-gear", PROFILE_DDR4_3200, 1, 1, 2, 5000, 0, 500);
     random_run("min", PROFILE_MIN, 0, 0, 0, 3000);
     random_run("min-gear", PROFILE_MIN, 1, 1, 0, 2000);
     random_run("max", PROFILE_MAX, 0, 1, 0, 8000);
     random_run("random", PROFILE_RANDOM, $urandom_range(1), $urandom_range(1), $urandom_range(2),
                3000);
-    $display("BPG%0d checks: %0d placement, %0d hint, %0d record holds, %0d errors", BPG,
-             tight_checks, hint_checks, tag_holds, errors);
+    $display("BPG%0d checks: %0d placement, %0d hint, %0d record holds, %0d applies, %0d errors",
+             BPG, tight_checks, hint_checks, tag_holds, applies, errors);
     done = 1;
   end
 

@@ -327,8 +327,11 @@ package tb_bank_pkg;
         end
         `SCD_CMD_REF, `SCD_CMD_ZQCL, `SCD_CMD_ZQCS, `SCD_CMD_MRS, `SCD_CMD_NOP: begin
           why = {why, rank_common(cmd, r, c), rank_closed(r, c)};
+          // A PDA burst counts as a write burst, tCCD_S included.
           if (cmd == `SCD_CMD_MRS && pda) begin
             need(why, c, r_wr[r], t.burst_wr, "PDA burst after write");
+            need(why, c, r_wr[r], t.ccd_s, "tCCD_S before PDA burst");
+            need(why, c, r_rd[r], t.ccd_s, "tCCD_S after a read before PDA burst");
             for (int s = 0; s < ranks; s++) begin
               need(why, c, r_rd[s], t.rtw, "tRTW before PDA burst");
               if (s != r) need(why, c, r_wr[s], t.burst_wr + t.w2w, "tW2W_RANK before PDA");
