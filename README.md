@@ -329,7 +329,6 @@ and weaknesses of this release are:
 | Layout of `scd_train` and of the units not placed (`scd_sched`, `scd_datapath`, `scd_axi_port`) | layout miss | see Layout |
 | Parity error on the gear-down MR3 after a self-refresh exit (`gear_parity_srx`) | weakness, failing test | the recovery repeats the MR3 and sync pulse to every device of the rank, which JESD79-4 defines only at initialization and self-refresh exit; the DDR4 model rejects it |
 | Two-core CI time | target miss | see `check:ci_time` in the known issues |
-| Timing raised by an apply | weakness | a minimum may be raised by at most 16 CK per apply (interface specification, section 9.7) |
 | SCH0.AGE_CAP 64 | weakness | 34.9 % of the bus on random traffic |
 | Halt of the whole channel for one failing rank | weakness | the memory content of both ranks is lost |
 
