@@ -327,9 +327,10 @@ module scd_err_hist #(
   // ==========================================================================
   // Event ages
   // ==========================================================================
-  // Each kind of event keeps the clocks since its last occurrence. At the
-  // snapshot an age within the parity window marks the event in the window,
-  // and while recovery runs every new event is marked as it happens.
+  // Each kind of event keeps the clocks since its last occurrence, which is
+  // 0 in the clock after the event. At the snapshot in T0 an event of
+  // T0 - n has age n - 1, so ages below PAR_WIN mark T0 - PAR_WIN to T0 - 1.
+  // The events of T0 itself and of the recovery are marked as they happen.
   localparam KINDS = 10 * RANKS + MR_COUNT + 1;
 
   wire [KINDS-1:0] events = {
@@ -364,7 +365,7 @@ module scd_err_hist #(
         end
       end
 
-      assign recent[k] = (age_reg <= par_win) && (age_reg != AGE_MAX);
+      assign recent[k] = (age_reg < par_win);
     end
   endgenerate
 

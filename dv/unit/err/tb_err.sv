@@ -1000,7 +1000,8 @@ module tb_err;
 
   // Runs a parity pulse and checks the recovery against the model.
   task automatic parity_case(input int width, input bit two_ranks, input int hold_reads,
-                             input int restart_width = 0, input int restart_after = 0);
+                             input int restart_width = 0, input int restart_after = 0,
+                             input longint at_ck = -1);
     pulse_t p, p2;
     expect_t e;
     longint start_ck;
@@ -1009,6 +1010,8 @@ module tb_err;
     clear_observation();
     rd_inflight_on_discard = (hold_reads != 0);
     start_ck = 4 * cyc + 4 + $urandom_range(3);
+    if (at_ck >= 0) start_ck = at_ck;
+    if (start_ck < 4 * cyc + 4) fail($sformatf("pulse start CK %0d already driven", start_ck));
     p = add_pulse(start_ck, width);
     rise_ck = start_ck + width;
     while (freeze_rise < 0 && 4 * cyc < start_ck + width + 200) step();
@@ -1743,6 +1746,188 @@ module tb_err;
     end
   endtask
 
+  // ==========================================================================
+  // Window edges
+  // ==========================================================================
+  // A command placed PAR_WIN clocks before the alert clock is in the parity
+  // window, and one placed a clock earlier is not. Each case places a
+  // command of one kind at each edge and checks the recovery step it
+  // decides, besides the model.
+  typedef struct {
+    longint clock;
+    logic [3:0] cmd;
+    bit rank;
+  } edge_t;
+  edge_t edge_want[$];
+
+  // A pulse whose alert clock is t0
+  function automatic pulse_t pulse_at(input longint t0, input int width);
+    pulse_t p;
+    int g = (glitch_ck < 4) ? 4 : glitch_ck;
+    p.start = 4 * (t0 - 3) - (g - 1);
+    p.width = width;
+    if (expected_freeze(p) != t0) fail($sformatf("pulse at CK %0d has its alert in %0d", p.start, t0));
+    return p;
+  endfunction
+
+  // Queues c so that it is on the slot bus exactly `back` clocks before t0
+  task automatic place_before(input longint t0, input int back, input cmd_t c);
+    edge_t w;
+    if (cyc > t0 - back - 1) fail($sformatf("clock %0d already passed", t0 - back));
+    while (cyc < t0 - back - 1) step();
+    issue(c);
+    w.clock = t0 - back;
+    w.cmd   = c.cmd;
+    w.rank  = c.rank;
+    edge_want.push_back(w);
+  endtask
+
+  function automatic void check_edges();
+    foreach (edge_want[i]) begin
+      bit hit = 0;
+      foreach (hist[j])
+        if (hist[j].clock == edge_want[i].clock && hist[j].cmd == edge_want[i].cmd &&
+            hist[j].rank == edge_want[i].rank && hist[j].src != `SCD_SRC_ERR)
+          hit = 1;
+      if (!hit)
+        fail($sformatf("command %0d of rank %0d not placed in clock %0d", edge_want[i].cmd,
+                       edge_want[i].rank, edge_want[i].clock));
+    end
+    edge_want.delete();
+  endfunction
+
+  function automatic int placed_count(input int rank, input logic [3:0] cmd, input int mr,
+                                      input bit gear);
+    int n = 0;
+    foreach (err_placed[i])
+      if (err_placed[i].rank == rank[0] && err_placed[i].cmd == cmd &&
+          (cmd != `SCD_CMD_MRS || (err_placed[i].mr == mr[2:0] && err_placed[i].tag[1] == gear)))
+        n++;
+    return n;
+  endfunction
+
+  // A CRC pulse with a drift read at an edge of the parity window
+  task automatic crc_edge(input int back);
+    pulse_t p;
+    expect_t e;
+    longint t0;
+    int par_before = par_replays[B_FULL];
+    int crc_before = crc_replays[B_FULL];
+    bit in_window = (back <= par_win);
+    clear_observation();
+    t0 = cyc + par_win + 20;
+    p = pulse_at(t0, crc_pw);
+    place_before(t0, back, make(`SCD_CMD_RD, 1, `SCD_SRC_DRIFT, 0, 0, 0));
+    p = add_pulse(p.start, p.width);
+    while (freeze_rise < 0 && cyc < t0 + 10) step();
+    if (freeze_rise != t0) fail($sformatf("alert in clock %0d, expected %0d", freeze_rise, t0));
+    e = model_parity(freeze_rise, 1);
+    if (in_window) begin
+      crc_escalations++;
+      crc_escalate_ok = 1;
+    end
+    wait_idle(20000);
+    crc_escalate_ok = 0;
+    check_edges();
+    if (e.owner_cmd != in_window) fail($sformatf("model: drift read %0d clocks before the alert", back));
+    if (in_window) begin
+      check_commands(e, 0);
+      if (seen_drift != 2'b10) fail($sformatf("drift_restart %b, expected 10", seen_drift));
+      if (par_replays[B_FULL] != par_before + 1 || crc_replays[B_FULL] != crc_before)
+        fail("CRC pulse with a drift read in the window not recovered as a parity error");
+    end else begin
+      if (err_placed.size() != 0) fail($sformatf("%0d recovery commands", err_placed.size()));
+      if (seen_drift != 2'b00) fail($sformatf("drift_restart %b, expected 00", seen_drift));
+      if (par_replays[B_FULL] != par_before || crc_replays[B_FULL] != crc_before + 1)
+        fail("CRC pulse with a drift read before the window not replayed as a CRC error");
+    end
+    if (rb_at < 0) fail("no rollback");
+  endtask
+
+  task automatic run_windows();
+    pulse_t p;
+    longint t0;
+    wait_idle(20000);
+    wait_clocks(crc_win + 4);
+
+    // Drift read one clock before the window, then at its first clock
+    section = "window edge, drift read";
+    crc_edge(par_win + 1);
+    wait_clocks(crc_win + 4);
+    crc_edge(par_win);
+    wait_clocks(crc_win + 4);
+
+    // REF, ZQCS and the MPR exit of drift on rank 0 and a power-up MRS one
+    // clock before the window, the same kinds on rank 1 and a later power-up
+    // MRS at its first clock. The earlier power-up MRS goes to rank 1,
+    // because two MRS to one rank in one clock would break tMRD.
+    section = "window edge, marks";
+    for (int r = 0; r < RANKS; r++) begin
+      issue(make(`SCD_CMD_PREA, r, `SCD_SRC_DRIFT, 0, 18'h400, 0));
+      issue(make(`SCD_CMD_MRS, r, `SCD_SRC_DRIFT, 3, 18'h00004, 0));
+    end
+    wait_clocks(par_win + 20);
+    init_busy = 1;
+    t0 = cyc + par_win + 20;
+    p = pulse_at(t0, 30);
+    place_before(t0, par_win + 1, make(`SCD_CMD_REF, 0, `SCD_SRC_REF, 0, 0, 0));
+    place_before(t0, par_win + 1, make(`SCD_CMD_ZQCS, 0, `SCD_SRC_REF, 0, 0, 0));
+    place_before(t0, par_win + 1, make(`SCD_CMD_MRS, 0, `SCD_SRC_DRIFT, 3, 18'h00000, 0));
+    place_before(t0, par_win + 1, make(`SCD_CMD_MRS, 1, `SCD_SRC_INIT, 4, 18'h00800, 0));
+    place_before(t0, par_win, make(`SCD_CMD_REF, 1, `SCD_SRC_REF, 0, 0, 0));
+    place_before(t0, par_win, make(`SCD_CMD_ZQCS, 1, `SCD_SRC_REF, 0, 0, 0));
+    place_before(t0, par_win, make(`SCD_CMD_MRS, 1, `SCD_SRC_DRIFT, 3, 18'h00000, 0));
+    place_before(t0, par_win, make(`SCD_CMD_MRS, 0, `SCD_SRC_INIT, 2, 18'h00000, 0));
+    parity_case(30, 1, 0, 0, 0, p.start);
+    init_busy = 0;
+    check_edges();
+    if (seen_redo_ref != 2'b10) fail($sformatf("redo_ref %b, expected 10", seen_redo_ref));
+    if (seen_redo_zqcs != 2'b10) fail($sformatf("redo_zqcs %b, expected 10", seen_redo_zqcs));
+    if (seen_drift != 2'b10) fail($sformatf("drift_restart %b, expected 10", seen_drift));
+    if (!seen_init_redo || seen_init_index != 2)
+      fail($sformatf("init redo %0d index %0d, expected MR2", seen_init_redo, seen_init_index));
+    if (placed_count(0, `SCD_CMD_MRS, 3, 0) != 0 || placed_count(1, `SCD_CMD_MRS, 3, 0) != 1)
+      fail($sformatf("MR3 restores %0d on rank 0 and %0d on rank 1, expected 0 and 1",
+                     placed_count(0, `SCD_CMD_MRS, 3, 0), placed_count(1, `SCD_CMD_MRS, 3, 0)));
+    wait_clocks(crc_win + 4);
+
+    // Power-down entry of rank 1 one clock before the window and of rank 0
+    // at its first clock: only rank 0 is woken, and rank 1 is left out
+    section = "window edge, power-down";
+    t0 = cyc + par_win + 20;
+    p = pulse_at(t0, 30);
+    place_before(t0, par_win + 1, make(`SCD_CMD_PDE, 1, `SCD_SRC_REF, 0, 0, 0));
+    place_before(t0, par_win, make(`SCD_CMD_PDE, 0, `SCD_SRC_REF, 0, 0, 0));
+    rank_pd = 2'b11;
+    parity_case(30, 1, 0, 0, 0, p.start);
+    check_edges();
+    if (placed_count(1, `SCD_CMD_PREA, 0, 0) != 0 || placed_count(1, `SCD_CMD_PDX, 0, 0) != 0)
+      fail("rank 1, asleep before the window, taken into the recovery");
+    if (placed_count(0, `SCD_CMD_PDX, 0, 0) != 1) fail("rank 0 not woken");
+    rank_pd = 2'b00;
+    issue(make(`SCD_CMD_PDX, 1, `SCD_SRC_REF, 0, 0, 0));
+    wait_clocks(crc_win + 4);
+
+    // Gear-down MR3 and its sync pulse: the MR3 of rank 0 one clock before
+    // the window and that of rank 1 at its first clock. Only rank 1 gets the
+    // MR3 again.
+    section = "window edge, gear-down";
+    cfg_feat[`SCD_FEAT_GEAR_DOWN] = 1;
+    t0 = cyc + par_win + 20;
+    p = pulse_at(t0, 30);
+    place_before(t0, par_win + 1, make(`SCD_CMD_MRS, 0, `SCD_SRC_INIT, 3, mr_value(0, 3), 7'b0000010));
+    place_before(t0, par_win, make(`SCD_CMD_MRS, 1, `SCD_SRC_INIT, 3, mr_value(1, 3), 7'b0000010));
+    place_before(t0, par_win - 1, make(`SCD_CMD_NOP, 0, `SCD_SRC_INIT, 0, 0, 0));
+    place_before(t0, par_win - 2, make(`SCD_CMD_NOP, 1, `SCD_SRC_INIT, 0, 0, 0));
+    parity_case(30, 1, 0, 0, 0, p.start);
+    check_edges();
+    if (placed_count(0, `SCD_CMD_MRS, 3, 1) != 0 || placed_count(1, `SCD_CMD_MRS, 3, 1) != 1)
+      fail($sformatf("gear-down MR3 sent %0d times to rank 0 and %0d to rank 1, expected 0 and 1",
+                     placed_count(0, `SCD_CMD_MRS, 3, 1), placed_count(1, `SCD_CMD_MRS, 3, 1)));
+    cfg_feat[`SCD_FEAT_GEAR_DOWN] = 0;
+    wait_clocks(crc_win + 4);
+  endtask
+
   // Minimal and single-feature builds under the same pulses
   function automatic void check_builds();
     if (alerts[B_MIN] != filtered_pulses || alerts[B_FULL] != filtered_pulses)
@@ -1893,6 +2078,7 @@ module tb_err;
     run_ranks();
     run_gear();
     run_reads();
+    run_windows();
     section = "builds";
     check_builds();
     check_alert_counts();
