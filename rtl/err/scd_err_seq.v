@@ -673,8 +673,10 @@ module scd_err_seq #(
   // ==========================================================================
   // Consecutive replays
   // ==========================================================================
-  // A replay whose alert starts within one CRC window of the previous resume
-  // is consecutive to it.
+  // A replay whose alert starts within CRC_WIN clocks of the previous
+  // rollback is consecutive to it. The gap is CRC_WIN in the clock after the
+  // rollback and 0 from CRC_WIN + 1 clocks after it, so an alert in that
+  // clock already starts a new series.
   wire rollback = (state_reg == ST_ROLLBACK) && !restart_any;
 
   always @(*) begin
@@ -686,7 +688,7 @@ module scd_err_seq #(
     end else if (idle) begin
       if (gap_reg != 8'd0) begin
         gap_next = gap_reg - 8'd1;
-      end else if (!start_new) begin
+      end else begin
         run_next = 8'd0;
       end
     end

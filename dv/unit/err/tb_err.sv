@@ -1928,6 +1928,39 @@ module tb_err;
     wait_clocks(crc_win + 4);
   endtask
 
+  // An alert CRC_WIN clocks after the rollback continues the series of
+  // consecutive replays, and one a clock later starts a new series.
+  task automatic run_replay_edge();
+    pulse_t p;
+    longint t0;
+    logic [31:0] v;
+    wait_clocks(crc_win + 4);
+    section = "consecutive replay edge";
+    clear_observation();
+    p = add_pulse(4 * cyc + 6, crc_pw);
+    while (rb_at < 0 && cyc < p.start / 4 + 200) step();
+    step();
+    reg_read(REG_STATUS, v);
+    if (v[15:8] != 1) fail($sformatf("REPLAY_RUN %0d after the first replay", v[15:8]));
+    for (int i = 0; i < 2; i++) begin
+      t0 = rb_at + crc_win + i;
+      p = pulse_at(t0, crc_pw);
+      if (p.start <= 4 * cyc + 3) fail("pulse of the consecutive replay edge too late");
+      p = add_pulse(p.start, p.width);
+      clear_observation();
+      while (rb_at < 0 && cyc < t0 + 200) step();
+      if (first_t0 != t0) fail($sformatf("alert in clock %0d, expected %0d", first_t0, t0));
+      step();
+      reg_read(REG_STATUS, v);
+      if (i == 0 && v[15:8] != 2)
+        fail($sformatf("REPLAY_RUN %0d for an alert CRC_WIN clocks after the rollback, expected 2", v[15:8]));
+      if (i == 1 && v[15:8] != 1)
+        fail($sformatf("REPLAY_RUN %0d for an alert CRC_WIN + 1 clocks after the rollback, expected 1",
+                       v[15:8]));
+    end
+    wait_idle(20000);
+  endtask
+
   // Minimal and single-feature builds under the same pulses
   function automatic void check_builds();
     if (alerts[B_MIN] != filtered_pulses || alerts[B_FULL] != filtered_pulses)
@@ -2079,6 +2112,7 @@ module tb_err;
     run_gear();
     run_reads();
     run_windows();
+    run_replay_edge();
     section = "builds";
     check_builds();
     check_alert_counts();
