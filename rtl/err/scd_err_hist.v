@@ -516,11 +516,16 @@ module scd_err_hist #(
   // The snapshot marks the entries in the parity window, and the next clock
   // names the oldest of them. Entries are in time order, so the oldest is
   // the one whose predecessor in the ring is outside the window, or the
-  // entry at the head when the whole ring is in_window.
+  // entry at the head when the whole ring is in the window.
+  //
+  // The commands of the snapshot clock reach the ring only at its end, from
+  // the saved head on. With no older entry in the window, the first of them
+  // is the oldest, and it is read from the saved head in the next clock.
   wire    [ CK_W-1:0] since_ck = {now - {{(TIME_W - 8) {1'b0}}, par_win}, 2'b00};
   reg     [DEPTH-1:0] in_window_reg;
   reg                 pick_reg;
   reg     [PTR_W-1:0] head_snap_reg;
+  reg                 slot_snap_reg;
   reg     [DEPTH-1:0] in_window;
   reg     [PTR_W-1:0] oldest;
   reg                 found;
@@ -554,6 +559,7 @@ module scd_err_hist #(
       in_window_reg <= {DEPTH{1'b0}};
       pick_reg      <= 1'b0;
       head_snap_reg <= {PTR_W{1'b0}};
+      slot_snap_reg <= 1'b0;
       log_update    <= 1'b0;
       log_valid     <= 1'b0;
       log_cmd       <= {CMD_W{1'b0}};
@@ -569,9 +575,10 @@ module scd_err_hist #(
       if (snap) begin
         in_window_reg <= in_window;
         head_snap_reg <= head_reg;
+        slot_snap_reg <= |slot_valid;
       end
       if (pick_reg) begin
-        log_valid <= found;
+        log_valid <= found || slot_snap_reg;
         log_cmd   <= entry_cmd[oldest*CMD_W+:CMD_W];
         log_rank  <= entry_rank[oldest];
         log_src   <= entry_src[oldest*SRC_W+:SRC_W];

@@ -1366,18 +1366,15 @@ module tb_err;
   endtask
 
   // Log names the oldest command of the parity window of the last alert.
+  // The window includes the alert clock, and the log is read once the
+  // commands of that clock are in the ring of 64.
   task automatic check_log();
-    logic [31:0] v0, v1;
+    logic [31:0] v0, v1, v2;
     cmd_t oldest;
     bit found = 0;
     longint since = freeze_rise - par_win;
-    int stop = hist_mark;
-    int start;
-    // The window ends before the alert clock, and the log is read once the
-    // commands of that clock are in the ring of 64.
-    while (stop > 0 && hist[stop-1].clock >= freeze_rise) stop--;
-    start = (hist_mark > 64) ? hist_mark - 64 : 0;
-    for (int i = start; i < stop; i++) begin
+    int start = (hist_mark > 64) ? hist_mark - 64 : 0;
+    for (int i = start; i < hist_mark; i++) begin
       if (hist[i].clock >= since && !found) begin
         oldest = hist[i];
         found = 1;
@@ -1385,10 +1382,18 @@ module tb_err;
     end
     reg_read(REG_LOG0, v0);
     reg_read(REG_LOG1, v1);
+    reg_read(REG_LOG2, v2);
+    if (v0[0] != found) begin
+      fail($sformatf("log valid %0d, expected %0d", v0[0], found));
+      return;
+    end
     if (!found) return;
     if (v0[7:4] != oldest.cmd || v0[8] != oldest.rank || v0[14:12] != oldest.src ||
-        v1[17:0] != oldest.addr)
+        v0[17:16] != {1'b0, oldest.mr[2]} || v0[19:18] != oldest.mr[1:0] || v1[17:0] != oldest.addr)
       fail($sformatf("log %h %h, expected %s src %0d", v0, v1, show(oldest), oldest.src));
+    if (v2[13:0] != 14'(4 * oldest.clock + oldest.phase))
+      fail($sformatf("log time %0d, expected CK %0d of clock %0d", v2[13:0], oldest.phase,
+                     oldest.clock));
   endtask
 
   // After a restart in the middle of the sequence, every involved rank gets
@@ -1928,6 +1933,32 @@ module tb_err;
     wait_clocks(crc_win + 4);
   endtask
 
+  // History log at the edges of the parity window. A command placed in T0
+  // is in the window, so it is logged when it is the only one there.
+  task automatic log_case(input int back_old, input int back_new);
+    pulse_t p;
+    longint t0;
+    clear_observation();
+    t0 = cyc + par_win + 20;
+    p = pulse_at(t0, crc_pw);
+    p = add_pulse(p.start, p.width);
+    place_before(t0, back_old, make(`SCD_CMD_ACT, 0, `SCD_SRC_SCHED, 5, 18'h01234, 0));
+    place_before(t0, back_new, make(`SCD_CMD_PRE, 1, `SCD_SRC_REF, 6, 18'h00000, 0));
+    while (freeze_rise < 0 && cyc < t0 + 10) step();
+    if (freeze_rise != t0) fail($sformatf("alert in clock %0d, expected %0d", freeze_rise, t0));
+    wait_idle(20000);
+    check_edges();
+    check_log();
+    wait_clocks(crc_win + 4);
+  endtask
+
+  task automatic run_log_window();
+    section = "log, first clock of the window";
+    log_case(par_win + 1, par_win);
+    section = "log, alert clock";
+    log_case(par_win + 1, 0);
+  endtask
+
   // An alert CRC_WIN clocks after the rollback continues the series of
   // consecutive replays, and one a clock later starts a new series.
   task automatic run_replay_edge();
@@ -2112,6 +2143,7 @@ module tb_err;
     run_gear();
     run_reads();
     run_windows();
+    run_log_window();
     run_replay_edge();
     section = "builds";
     check_builds();
