@@ -1221,7 +1221,9 @@ ERR_LIMIT.REPLAY. The controller goes on replaying after the limit, and
 only software abandons the series (section 8.6).
 
 At the alert the history log (HIST_LOG0 to HIST_LOG2) is loaded with
-the oldest command of the parity window. The history holds the last 64
+the oldest command of the parity window. A new alert during a recovery
+loads it again, counted back from its own T0, while the recovery keeps the
+windows of the first. The history holds the last 64
 placed commands of every source with their CK time (``4n + p``), and an
 entry expires 2048 clocks after it was written. That is one command per
 phase in each of the 15 clocks of the longest parity window and in the
