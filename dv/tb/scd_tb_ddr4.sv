@@ -826,6 +826,36 @@ package scd_tb_ddr4_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Auto-precharge
+    // ------------------------------------------------------------------------
+    // JESD79-4, Read and Write with Auto-Precharge: the internal precharge of
+    // an RDA or WRA starts once its read or write recovery has passed and
+    // tRAS has passed since the ACT (tRAS lockout). The next ACT of the bank
+    // waits tRP after that point, whatever tRC allows.
+    longint ap_cmd_t[2][16];
+    longint ap_pre_t[2][16];
+    bit     ap_write[2][16];
+
+    function void auto_precharge(int r, int b, bit write, longint recovered);
+      longint p;
+      p = recovered;
+      if (p < act_t[r][b] + cfg.tras) p = act_t[r][b] + cfg.tras;
+      ap_cmd_t[r][b] = now;
+      ap_pre_t[r][b] = p;
+      ap_write[r][b] = write;
+      pre_t[r][b]    = p;
+      open[r][b]     = 0;
+    endfunction
+
+    function void auto_precharge_check(int r, int b);
+      if (pre_t[r][b] == NEVER || ap_pre_t[r][b] != pre_t[r][b]) return;
+      if (now < ap_pre_t[r][b] + cfg.trp)
+        fail(r, $sformatf("ACT %0d CK after the internal precharge of bank %0d, tRP is %0d CK (ACT at CK %0d, %s at CK %0d, precharge at CK %0d, next ACT legal from CK %0d)",
+                          now - ap_pre_t[r][b], b, cfg.trp, act_t[r][b], ap_write[r][b] ? "WRA" : "RDA",
+                          ap_cmd_t[r][b], ap_pre_t[r][b], ap_pre_t[r][b] + cfg.trp));
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Commands
     // ------------------------------------------------------------------------
     function void do_act(int r, int bg, int ba, int row_addr);
@@ -833,6 +863,7 @@ package scd_tb_ddr4_pkg;
       b = bg * 4 + ba;
       n_act++;
       if (open[r][b]) fail(r, $sformatf("ACT to open bank %0d", b));
+      auto_precharge_check(r, b);
       need(r, pre_t[r][b] + cfg.trp, $sformatf("tRP (bank %0d)", b));
       need(r, act_t[r][b] + cfg.trc, $sformatf("tRC (bank %0d)", b));
       need(r, last_act_bg[r][bg] + cfg.trrd_l, $sformatf("tRRD_L (group %0d)", bg));
@@ -891,13 +922,7 @@ package scd_tb_ddr4_pkg;
         burst = mem.exists(k) ? mem[k] : '0;
         if (trace_en && k == trace_key) env.note($sformatf("DRAM trace: RD at CK %0d returns %018h", now, burst[71:0]));
         rd_t[r][b] = now;
-        if (a[10]) begin
-          longint p;
-          p = now + cfg.al + cfg.trtp;
-          if (p < act_t[r][b] + cfg.tras) p = act_t[r][b] + cfg.tras;
-          pre_t[r][b] = p;
-          open[r][b]  = 0;
-        end
+        if (a[10]) auto_precharge(r, b, 0, now + cfg.al + cfg.trtp);
       end
       train_read(r, start);
       claim_bus(r, 0, start, start + 4);
@@ -959,10 +984,7 @@ package scd_tb_ddr4_pkg;
       wr_end_t[r][b]         = start + 4;
       last_wr_end_bg[r][bg]  = start + 4;
       last_wr_end_rank[r]    = start + 4;
-      if (a[10]) begin
-        pre_t[r][b] = start + 4 + cfg.twr;
-        open[r][b]  = 0;
-      end
+      if (a[10]) auto_precharge(r, b, 1, start + burst_beats() / 2 + cfg.twr);
     endfunction
 
     function void do_pre(int r, int b);
