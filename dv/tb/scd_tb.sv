@@ -416,6 +416,8 @@ module scd_tb #(
 `include "scd_tb_tests_ports.svh"
 `include "scd_tb_tests_close.svh"
 `include "scd_tb_tests_edge.svh"
+`include "scd_tb_tests_drift_start.svh"
+`include "scd_tb_tests_probe.svh"
 
   initial begin
     string name;

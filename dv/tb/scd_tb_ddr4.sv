@@ -220,6 +220,7 @@ package scd_tb_ddr4_pkg;
         mod_until[r]   = NEVER;
         pda_mod_until[r] = NEVER;
         pda_mrd_until[r] = NEVER;
+        pda_wait_until[r] = NEVER;
         zq_until[r]    = NEVER;
         xp_until[r]    = NEVER;
         xs_until[r]    = NEVER;
@@ -803,6 +804,7 @@ package scd_tb_ddr4_pkg;
       else need(r, mod_until[r], $sformatf("tMOD before %s", c.name()));
       if (c == DEV_MRS) need(r, pda_mrd_until[r], "tMRD_PDA after a PDA burst");
       else need(r, pda_mod_until[r], $sformatf("tMOD_PDA after a PDA burst before %s", c.name()));
+      pda_wait_check(r, c);
       // the parity recovery precharges every awake rank and rewrites its MR5,
       // also on a rank still in its power-up sequence
       if (init_step[r] != INIT_DONE &&
@@ -1067,6 +1069,7 @@ package scd_tb_ddr4_pkg;
         // greater of 16 nCK and 10 ns, 16 CK up to DDR4-3200.
         pda_mod_until[r] = start + 4 + cfg.tmod;
         pda_mrd_until[r] = start + 4 + 16;
+        pda_wait_mark(r);
         w.rank       = r;
         w.key        = 0;
         w.start_beat = 2 * start;
@@ -1240,6 +1243,25 @@ package scd_tb_ddr4_pkg;
 
     function bit init_complete(int rank);
       return init_step[rank] == INIT_DONE;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // PDA wait of the controller
+    // ------------------------------------------------------------------------
+    // The interface specification takes tMOD for tMRD_PDA and a five-CK
+    // burst with write CRC, so every later command of the rank, another MRS
+    // included, waits WL + 4 + tMOD CK after a PDA MRS, or WL + 5 + tMOD.
+    // This is longer than the device's own tMRD_PDA checked above.
+    longint pda_wait_until[2];
+    int     pda_wait_burst[2];
+
+    function void pda_wait_mark(int r);
+      pda_wait_burst[r] = mr[r][0][2][MR2_WCRC] ? 5 : 4;
+      pda_wait_until[r] = now + cfg.wl() + pda_wait_burst[r] + cfg.tmod;
+    endfunction
+
+    function void pda_wait_check(int r, dev_cmd_e c);
+      need(r, pda_wait_until[r], $sformatf("PDA wait WL + %0d + tMOD before %s", pda_wait_burst[r], c.name()));
     endfunction
 
 `include "scd_tb_ddr4_train.svh"
