@@ -1064,16 +1064,18 @@ package scd_tb_ddr4_pkg;
         wr_pend_t w;
         longint start;
         start = now + cfg.wl();
-        claim_bus(r, 1, start, start + 4);
+        // With write CRC the burst is BL10 like a write burst (interface
+        // specification, section 5.2).
+        claim_bus(r, 1, start, start + burst_beats() / 2);
         // The register changes at the end of the burst, and tMRD_PDA is the
         // greater of 16 nCK and 10 ns, 16 CK up to DDR4-3200.
-        pda_mod_until[r] = start + 4 + cfg.tmod;
-        pda_mrd_until[r] = start + 4 + 16;
+        pda_mod_until[r] = start + burst_beats() / 2 + cfg.tmod;
+        pda_mrd_until[r] = start + burst_beats() / 2 + 16;
         pda_wait_mark(r);
         w.rank       = r;
         w.key        = 0;
         w.start_beat = 2 * start;
-        w.beats      = 8;
+        w.beats      = burst_beats();
         w.pda        = 1;
         w.pda_index  = index;
         w.pda_op     = op;
@@ -1090,7 +1092,7 @@ package scd_tb_ddr4_pkg;
           w.rank       = r;
           w.key        = 0;
           w.start_beat = 2 * (now + cfg.wl());
-          w.beats      = 8;
+          w.beats      = burst_beats();
           w.pda        = 1;
           w.pda_index  = index;
           w.pda_op     = op;

@@ -237,7 +237,7 @@ module scd_tb_phy #(
                             dram.wr_pend[dram.wr_pend.size()-1].pda &&
                             dram.wr_pend[dram.wr_pend.size()-1].t_cmd == td + env.cfg.cmd_lat)) begin
         int n;
-        n = (cmd == DEV_WR) ? dram.burst_beats() / 2 : 4;
+        n = dram.burst_beats() / 2;
         for (int k = 0; k < n; k++) begin
           if (exp_wren.exists(td + env.cfg.tphy_wrlat + k))
             env.error($sformatf("PHY: write data windows overlap at DFI CK %0d", td + env.cfg.tphy_wrlat + k));
@@ -246,7 +246,7 @@ module scd_tb_phy #(
       end
       if (cmd == DEV_MRS && dram.pda_spare.size() > 0 &&
           dram.pda_spare[dram.pda_spare.size()-1].t_cmd == td + env.cfg.cmd_lat)
-        for (int k = 0; k < 4; k++) spare_wren[td + env.cfg.tphy_wrlat + k] = 1;
+        for (int k = 0; k < dram.burst_beats() / 2; k++) spare_wren[td + env.cfg.tphy_wrlat + k] = 1;
       if (cmd == DEV_RD) begin
         for (int k = 0; k < 4; k++) exp_rden[td + env.cfg.trddata_en + k] = 1;
         read_run(td);

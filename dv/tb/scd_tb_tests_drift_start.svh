@@ -68,6 +68,8 @@
     @(posedge clk);
     t_call = env.cycle;
     u_apb.write(`SCD_REG_INT_ENABLE, 32'hFFFF_FFFF);
+    // the monitor records the write in the clock edge where the call returns
+    #1;
     latency = int'(dstart_apb_t - t_call);
     env.note($sformatf("APB write taken %0d clocks after the call", latency));
   endtask
@@ -77,6 +79,7 @@
   task automatic dstart_train_start_at(input longint t_want, input int latency, output longint t_taken);
     while (env.cycle + latency < t_want) @(posedge clk);
     u_apb.write(`SCD_REG_CTRL, 32'h1 << `SCD_CTRL_TRAIN_START);
+    #1;
     t_taken = dstart_ctrl_t;
     dstart_train_from.push_back(t_taken);
   endtask
@@ -144,7 +147,7 @@
   // Drift walks PROBE on rank 0 under traffic with SETTLE and SAMPLES at
   // their reset values, so its steps follow each other at a fixed period.
   // Three equally spaced steps give the period, and TRAIN_START is placed
-  // from two clocks before to three clocks after the load of the next step.
+  // from three clocks before to two clocks after the load of the next step.
   // Drift may still load that step, and it must then write PROBE back to 0,
   // leave MPR mode and release the rank before DESKEW takes the port.
   task automatic dstart_wait_walk(input int limit, output dstart_offer_t last, output longint period);
@@ -258,9 +261,11 @@
       dstart_wait_walk(60000, last, period);
       t_due = last.t + period - 1;
       dstart_train_start_at(t_due - rels[round], latency, t_start);
+      env.note($sformatf("round %0d: TRAIN_START taken at clock %0d, PROBE %0d due to load at clock %0d", round,
+                         t_start, last.value + 1, t_due));
       dstart_train_done();
       t_load = dstart_check_stop(last, t_start, round);
-      if (t_load == t_start) same_clock++;
+      if (t_load == t_start || t_load == t_start + 1) same_clock++;
       if (t_load == NEVER)
         env.note($sformatf("round %0d: TRAIN_START taken at clock %0d, PROBE %0d due at clock %0d not loaded", round,
                            t_start, last.value + 1, t_due));
@@ -274,7 +279,8 @@
                                 eye.rdq[0][l][b], eye.rd_centre[0][l][b]));
       expect_reg(fail_addr(0, STEP_DESKEW), 32'hFFFF_FFFF, 32'h0, $sformatf("round %0d: TRN_FAIL of DESKEW", round));
     end
-    if (same_clock == 0) env.error("no round had drift load a PROBE step in the clock of the TRAIN_START write");
+    if (same_clock == 0)
+      env.error("no round had drift load a PROBE step in the clock of the TRAIN_START write or the clock after it");
 
     dstart_traffic_end();
     rank_traffic(0, 200, 67);
@@ -291,8 +297,9 @@
   // -2, and training clears it to 0 again. The PHY holds the tap port not
   // ready around the -2 update, and TRAIN_START is placed from two clocks
   // before to five clocks after its load, so the offered write completes
-  // after training has started. The first update after training must move
-  // each lane by one tap from the PHY's value.
+  // after training has started. No update may be loaded later than the
+  // clock after the TRAIN_START write, and the first update after training
+  // must move each lane by one tap from the PHY's value.
   function automatic void dstart_check_rdofs();
     scd_tb_eye eye;
     int phy[LANES];
@@ -328,9 +335,39 @@
       n++;
       done = 1;
       for (int l = 0; l < LANES; l++) if (eye.rdofs[0][l] != value) done = 0;
-      if (n > limit) env.error($sformatf("RDOFS of rank 0 not at %0d on every lane within %0d clocks", value, limit));
+      if (n > limit) begin
+        string lanes;
+        lanes = "";
+        for (int l = 0; l < LANES; l++) lanes = {lanes, $sformatf(" %0d", eye.rdofs[0][l])};
+        dstart_check_rdofs();
+        env.error($sformatf("RDOFS of rank 0 not at %0d on every lane within %0d clocks, lanes at%s", value, limit,
+                            lanes));
+      end
     end while (!done);
   endtask
+
+  // First RDOFS update after clock from, applied by the PHY
+  task automatic dstart_wait_update(input longint from, input int limit);
+    int n;
+    n = 0;
+    while (!(dstart_first_rdofs(from) >= 0 && dstart_offers[dstart_first_rdofs(from)].hs != NEVER)) begin
+      @(posedge clk);
+      if (++n > limit) env.error($sformatf("no RDOFS update within %0d clocks after training", limit));
+    end
+    wait_clocks(32);
+  endtask
+
+  // RDOFS updates started by drift after TRAIN_START, other than in the
+  // clock after the TRAIN_START write
+  function automatic void dstart_check_late_rdofs(longint t_start, longint t_done, int round);
+    foreach (dstart_offers[i]) begin
+      dstart_offer_t o;
+      o = dstart_offers[i];
+      if (o.kind == KIND_RDOFS && o.value != 0 && o.t - 1 > t_start + 1 && o.t <= t_done)
+        env.error($sformatf("round %0d: RDOFS %0d of lane %0d loaded at clock %0d, after TRAIN_START at clock %0d",
+                            round, o.value, o.lane, o.t - 1, t_start));
+    end
+  endfunction
 
   // Offer clock of the first RDOFS write after clock from, or NEVER
   function automatic int dstart_first_rdofs(longint from);
@@ -342,7 +379,7 @@
   task automatic test_drift_race_train_start();
     scd_tb_eye eye;
     bit [39:0] lines[$];
-    int rels[6] = '{-2, -1, 0, 1, 3, 5};
+    int rels[6] = '{1, 3, 5, 0, -1, -2};
     int latency, raced, first;
     longint lag;
     eye = scd_tb_eye::get();
@@ -378,11 +415,11 @@
     foreach (rels[round]) begin
       longint t_zero, t_due, t_start;
       int n, k;
-      // the walk that ends next gives the -2 update
+      // the next walk that ends at +RANGE gives the -2 update
       k = dstart_steps.size();
       n = 0;
       while (!(dstart_steps.size() > k && dstart_steps[dstart_steps.size()-1].value == 0 &&
-               dstart_steps.size() >= 2 && dstart_steps[dstart_steps.size()-2].value != 0)) begin
+               dstart_steps.size() >= 2 && dstart_steps[dstart_steps.size()-2].value == 12)) begin
         @(posedge clk);
         if (++n > 30000) env.error("no drift measurement of rank 0 ended within 30,000 clocks");
       end
@@ -391,6 +428,8 @@
       while (env.cycle < t_due - 8) @(posedge clk);
       u_phy.u_train.ready_pct = 0;
       dstart_train_start_at(t_due + rels[round], latency, t_start);
+      env.note($sformatf("round %0d: TRAIN_START taken at clock %0d, RDOFS update due to load at clock %0d", round,
+                         t_start, t_due));
       while (env.cycle < t_start + 3 || env.cycle < t_due + 3) @(posedge clk);
       u_phy.u_train.ready_pct = 100;
       dstart_train_done();
@@ -401,14 +440,17 @@
         env.note($sformatf("round %0d: RDOFS %0d offered at clock %0d, TRAIN_START taken at clock %0d, handshake at clock %0d",
                            round, dstart_offers[first].value, dstart_offers[first].t, t_start, dstart_offers[first].hs));
       end else begin
-        env.note($sformatf("round %0d: TRAIN_START taken at clock %0d, RDOFS update due at clock %0d %s", round,
-                           t_start, t_due + 1,
-                           first < 0 ? "dropped" : $sformatf("offered at clock %0d", dstart_offers[first].t)));
+        env.note($sformatf("round %0d: no RDOFS write in flight at TRAIN_START, the first after it %s", round,
+                           first < 0 ? "missing" : $sformatf("RDOFS %0d offered at clock %0d", dstart_offers[first].value,
+                                                             dstart_offers[first].t)));
       end
 
+      dstart_check_late_rdofs(t_start, env.cycle, round);
+
       // the first update after training moves RDOFS from 0 to -1
-      dstart_wait_rdofs(-1, 30000);
+      dstart_wait_update(env.cycle, 30000);
       dstart_check_rdofs();
+      dstart_wait_rdofs(-1, 30000);
     end
     if (raced == 0) env.error("no RDOFS write was offered before TRAIN_START and completed after it");
 

@@ -150,13 +150,14 @@
   // WL + 5 + tMOD with write CRC. The PDA MRSs are those from the MR3 that
   // sets PDA mode, not included, to the MR3 that clears it.
   function automatic void probe_pda_spacing(int pda_seen);
-    longint pda_t;
+    longint pda_t, closest;
     int wait_ck, checked;
     bit in_pda;
     wait_ck = env.cfg.wl() + env.cfg.wburst_ck() + env.cfg.tmod;
     pda_t   = NEVER;
     in_pda  = 0;
     checked = 0;
+    closest = 1000000;
     foreach (dram.log[i]) begin
       cmd_rec_t c;
       c = dram.log[i];
@@ -165,6 +166,7 @@
         if (c.t - pda_t < wait_ck)
           env.error($sformatf("%s at CK %0d, %0d CK after the PDA MRS at CK %0d, WL + %0d + tMOD is %0d CK",
                               c.cmd.name(), c.t, c.t - pda_t, pda_t, env.cfg.wburst_ck(), wait_ck));
+        if (c.t - pda_t < closest) closest = c.t - pda_t;
         checked++;
         pda_t = NEVER;
       end
@@ -174,6 +176,8 @@
     end
     if (checked != pda_seen)
       env.error($sformatf("%0d commands followed a PDA MRS, %0d PDA MRSs were sent", checked, pda_seen));
+    env.note($sformatf("closest command %0d CK after a PDA MRS, WL + %0d + tMOD is %0d CK", closest,
+                       env.cfg.wburst_ck(), wait_ck));
   endfunction
 
   function automatic int probe_mr_writes(int index);
