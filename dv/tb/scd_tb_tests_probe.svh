@@ -240,8 +240,10 @@
     probe_pda_spacing(3);
     env.note($sformatf("write CRC %0d: PDA wait of %0d CK held, %0d reads and 8 writes waited on PDA mode", crc,
                        env.cfg.wl() + env.cfg.wburst_ck() + env.cfg.tmod, rds.size()));
+    // A posted write can still reach the device after its response, and the
+    // next pass changes the write CRC setting that the device model uses.
     run_random(20, 50, 3, 0, 0, 0);
-    drain();
+    settle(300);
   endtask
 
   task automatic test_probe_pda_mrs();
