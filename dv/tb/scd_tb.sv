@@ -418,6 +418,7 @@ module scd_tb #(
 `include "scd_tb_tests_edge.svh"
 `include "scd_tb_tests_drift_start.svh"
 `include "scd_tb_tests_probe.svh"
+`include "scd_tb_tests_apply.svh"
 
   initial begin
     string name;

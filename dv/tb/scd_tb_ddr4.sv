@@ -248,6 +248,7 @@ package scd_tb_ddr4_pkg;
           row[r][b]      = 0;
           act_t[r][b]    = NEVER;
           pre_t[r][b]    = NEVER;
+          ap_last[r][b]  = 0;
           rd_t[r][b]     = NEVER;
           wr_end_t[r][b] = NEVER;
         end
@@ -824,7 +825,7 @@ package scd_tb_ddr4_pkg;
 
     function void check_closed(int r, int b, string what);
       if (open[r][b]) fail(r, $sformatf("%s with bank %0d open", what, b));
-      need(r, pre_t[r][b] + cfg.trp, $sformatf("tRP before %s (bank %0d)", what, b));
+      need(r, precharged_t(r, b) + cfg.trp, $sformatf("tRP before %s (bank %0d)", what, b));
     endfunction
 
     // ------------------------------------------------------------------------
@@ -834,27 +835,43 @@ package scd_tb_ddr4_pkg;
     // an RDA or WRA starts once its read or write recovery has passed and
     // tRAS has passed since the ACT (tRAS lockout). The next ACT of the bank
     // waits tRP after that point, whatever tRC allows.
+    //
+    // The point is worked out again at every check from the timings in
+    // force, because an apply that raises tRTP, tWR or tRAS also holds the
+    // commands after it to the new values against an RDA or WRA before it.
     longint ap_cmd_t[2][16];
-    longint ap_pre_t[2][16];
+    longint ap_base_t[2][16];
     bit     ap_write[2][16];
+    bit     ap_last[2][16];
 
-    function void auto_precharge(int r, int b, bit write, longint recovered);
+    function void auto_precharge(int r, int b, bit write, longint base);
+      ap_cmd_t[r][b]  = now;
+      ap_base_t[r][b] = base;
+      ap_write[r][b]  = write;
+      ap_last[r][b]   = 1;
+      open[r][b]      = 0;
+    endfunction
+
+    function longint ap_point(int r, int b);
       longint p;
-      p = recovered;
+      p = ap_base_t[r][b] + (ap_write[r][b] ? cfg.twr : cfg.trtp);
       if (p < act_t[r][b] + cfg.tras) p = act_t[r][b] + cfg.tras;
-      ap_cmd_t[r][b] = now;
-      ap_pre_t[r][b] = p;
-      ap_write[r][b] = write;
-      pre_t[r][b]    = p;
-      open[r][b]     = 0;
+      return p;
+    endfunction
+
+    // Last precharge of the bank, explicit or internal
+    function longint precharged_t(int r, int b);
+      return ap_last[r][b] ? ap_point(r, b) : pre_t[r][b];
     endfunction
 
     function void auto_precharge_check(int r, int b);
-      if (pre_t[r][b] == NEVER || ap_pre_t[r][b] != pre_t[r][b]) return;
-      if (now < ap_pre_t[r][b] + cfg.trp)
+      longint p;
+      if (!ap_last[r][b]) return;
+      p = ap_point(r, b);
+      if (now < p + cfg.trp)
         fail(r, $sformatf("ACT %0d CK after the internal precharge of bank %0d, tRP is %0d CK (ACT at CK %0d, %s at CK %0d, precharge at CK %0d, next ACT legal from CK %0d)",
-                          now - ap_pre_t[r][b], b, cfg.trp, act_t[r][b], ap_write[r][b] ? "WRA" : "RDA",
-                          ap_cmd_t[r][b], ap_pre_t[r][b], ap_pre_t[r][b] + cfg.trp));
+                          now - p, b, cfg.trp, act_t[r][b], ap_write[r][b] ? "WRA" : "RDA",
+                          ap_cmd_t[r][b], p, p + cfg.trp));
     endfunction
 
     // ------------------------------------------------------------------------
@@ -866,7 +883,7 @@ package scd_tb_ddr4_pkg;
       n_act++;
       if (open[r][b]) fail(r, $sformatf("ACT to open bank %0d", b));
       auto_precharge_check(r, b);
-      need(r, pre_t[r][b] + cfg.trp, $sformatf("tRP (bank %0d)", b));
+      need(r, precharged_t(r, b) + cfg.trp, $sformatf("tRP (bank %0d)", b));
       need(r, act_t[r][b] + cfg.trc, $sformatf("tRC (bank %0d)", b));
       need(r, last_act_bg[r][bg] + cfg.trrd_l, $sformatf("tRRD_L (group %0d)", bg));
       need(r, last_act_rank[r] + cfg.trrd_s, "tRRD_S");
@@ -924,7 +941,7 @@ package scd_tb_ddr4_pkg;
         burst = mem.exists(k) ? mem[k] : '0;
         if (trace_en && k == trace_key) env.note($sformatf("DRAM trace: RD at CK %0d returns %018h", now, burst[71:0]));
         rd_t[r][b] = now;
-        if (a[10]) auto_precharge(r, b, 0, now + cfg.al + cfg.trtp);
+        if (a[10]) auto_precharge(r, b, 0, now + cfg.al);
       end
       train_read(r, start);
       claim_bus(r, 0, start, start + 4);
@@ -986,7 +1003,7 @@ package scd_tb_ddr4_pkg;
       wr_end_t[r][b]         = start + 4;
       last_wr_end_bg[r][bg]  = start + 4;
       last_wr_end_rank[r]    = start + 4;
-      if (a[10]) auto_precharge(r, b, 1, start + burst_beats() / 2 + cfg.twr);
+      if (a[10]) auto_precharge(r, b, 1, start + burst_beats() / 2);
     endfunction
 
     function void do_pre(int r, int b);
@@ -995,8 +1012,9 @@ package scd_tb_ddr4_pkg;
       need(r, act_t[r][b] + cfg.tras, $sformatf("tRAS (bank %0d)", b));
       need(r, rd_t[r][b] + cfg.al + cfg.trtp, $sformatf("tRTP (bank %0d)", b));
       need(r, wr_end_t[r][b] + cfg.twr, $sformatf("tWR (bank %0d)", b));
-      open[r][b]  = 0;
-      pre_t[r][b] = now;
+      open[r][b]    = 0;
+      pre_t[r][b]   = now;
+      ap_last[r][b] = 0;
     endfunction
 
     function void do_ref(int r);
