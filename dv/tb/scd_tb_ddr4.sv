@@ -220,6 +220,7 @@ package scd_tb_ddr4_pkg;
         mod_until[r]   = NEVER;
         pda_mod_until[r] = NEVER;
         pda_mrd_until[r] = NEVER;
+        pda_wait_until[r] = NEVER;
         zq_until[r]    = NEVER;
         xp_until[r]    = NEVER;
         xs_until[r]    = NEVER;
@@ -247,6 +248,7 @@ package scd_tb_ddr4_pkg;
           row[r][b]      = 0;
           act_t[r][b]    = NEVER;
           pre_t[r][b]    = NEVER;
+          ap_last[r][b]  = 0;
           rd_t[r][b]     = NEVER;
           wr_end_t[r][b] = NEVER;
         end
@@ -803,6 +805,7 @@ package scd_tb_ddr4_pkg;
       else need(r, mod_until[r], $sformatf("tMOD before %s", c.name()));
       if (c == DEV_MRS) need(r, pda_mrd_until[r], "tMRD_PDA after a PDA burst");
       else need(r, pda_mod_until[r], $sformatf("tMOD_PDA after a PDA burst before %s", c.name()));
+      pda_wait_check(r, c);
       // the parity recovery precharges every awake rank and rewrites its MR5,
       // also on a rank still in its power-up sequence
       if (init_step[r] != INIT_DONE &&
@@ -822,7 +825,53 @@ package scd_tb_ddr4_pkg;
 
     function void check_closed(int r, int b, string what);
       if (open[r][b]) fail(r, $sformatf("%s with bank %0d open", what, b));
-      need(r, pre_t[r][b] + cfg.trp, $sformatf("tRP before %s (bank %0d)", what, b));
+      need(r, precharged_t(r, b) + cfg.trp, $sformatf("tRP before %s (bank %0d)", what, b));
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Auto-precharge
+    // ------------------------------------------------------------------------
+    // JESD79-4, Read and Write with Auto-Precharge: the internal precharge of
+    // an RDA or WRA starts once its read or write recovery has passed and
+    // tRAS has passed since the ACT (tRAS lockout). The next ACT of the bank
+    // waits tRP after that point, whatever tRC allows.
+    //
+    // The point is worked out again at every check from the timings in
+    // force, because an apply that raises tRTP, tWR or tRAS also holds the
+    // commands after it to the new values against an RDA or WRA before it.
+    longint ap_cmd_t[2][16];
+    longint ap_base_t[2][16];
+    bit     ap_write[2][16];
+    bit     ap_last[2][16];
+
+    function void auto_precharge(int r, int b, bit write, longint base);
+      ap_cmd_t[r][b]  = now;
+      ap_base_t[r][b] = base;
+      ap_write[r][b]  = write;
+      ap_last[r][b]   = 1;
+      open[r][b]      = 0;
+    endfunction
+
+    function longint ap_point(int r, int b);
+      longint p;
+      p = ap_base_t[r][b] + (ap_write[r][b] ? cfg.twr : cfg.trtp);
+      if (p < act_t[r][b] + cfg.tras) p = act_t[r][b] + cfg.tras;
+      return p;
+    endfunction
+
+    // Last precharge of the bank, explicit or internal
+    function longint precharged_t(int r, int b);
+      return ap_last[r][b] ? ap_point(r, b) : pre_t[r][b];
+    endfunction
+
+    function void auto_precharge_check(int r, int b);
+      longint p;
+      if (!ap_last[r][b]) return;
+      p = ap_point(r, b);
+      if (now < p + cfg.trp)
+        fail(r, $sformatf("ACT %0d CK after the internal precharge of bank %0d, tRP is %0d CK (ACT at CK %0d, %s at CK %0d, precharge at CK %0d, next ACT legal from CK %0d)",
+                          now - p, b, cfg.trp, act_t[r][b], ap_write[r][b] ? "WRA" : "RDA",
+                          ap_cmd_t[r][b], p, p + cfg.trp));
     endfunction
 
     // ------------------------------------------------------------------------
@@ -833,7 +882,8 @@ package scd_tb_ddr4_pkg;
       b = bg * 4 + ba;
       n_act++;
       if (open[r][b]) fail(r, $sformatf("ACT to open bank %0d", b));
-      need(r, pre_t[r][b] + cfg.trp, $sformatf("tRP (bank %0d)", b));
+      auto_precharge_check(r, b);
+      need(r, precharged_t(r, b) + cfg.trp, $sformatf("tRP (bank %0d)", b));
       need(r, act_t[r][b] + cfg.trc, $sformatf("tRC (bank %0d)", b));
       need(r, last_act_bg[r][bg] + cfg.trrd_l, $sformatf("tRRD_L (group %0d)", bg));
       need(r, last_act_rank[r] + cfg.trrd_s, "tRRD_S");
@@ -891,13 +941,7 @@ package scd_tb_ddr4_pkg;
         burst = mem.exists(k) ? mem[k] : '0;
         if (trace_en && k == trace_key) env.note($sformatf("DRAM trace: RD at CK %0d returns %018h", now, burst[71:0]));
         rd_t[r][b] = now;
-        if (a[10]) begin
-          longint p;
-          p = now + cfg.al + cfg.trtp;
-          if (p < act_t[r][b] + cfg.tras) p = act_t[r][b] + cfg.tras;
-          pre_t[r][b] = p;
-          open[r][b]  = 0;
-        end
+        if (a[10]) auto_precharge(r, b, 0, now + cfg.al);
       end
       train_read(r, start);
       claim_bus(r, 0, start, start + 4);
@@ -959,10 +1003,7 @@ package scd_tb_ddr4_pkg;
       wr_end_t[r][b]         = start + 4;
       last_wr_end_bg[r][bg]  = start + 4;
       last_wr_end_rank[r]    = start + 4;
-      if (a[10]) begin
-        pre_t[r][b] = start + 4 + cfg.twr;
-        open[r][b]  = 0;
-      end
+      if (a[10]) auto_precharge(r, b, 1, start + burst_beats() / 2);
     endfunction
 
     function void do_pre(int r, int b);
@@ -971,8 +1012,9 @@ package scd_tb_ddr4_pkg;
       need(r, act_t[r][b] + cfg.tras, $sformatf("tRAS (bank %0d)", b));
       need(r, rd_t[r][b] + cfg.al + cfg.trtp, $sformatf("tRTP (bank %0d)", b));
       need(r, wr_end_t[r][b] + cfg.twr, $sformatf("tWR (bank %0d)", b));
-      open[r][b]  = 0;
-      pre_t[r][b] = now;
+      open[r][b]    = 0;
+      pre_t[r][b]   = now;
+      ap_last[r][b] = 0;
     endfunction
 
     function void do_ref(int r);
@@ -1040,15 +1082,18 @@ package scd_tb_ddr4_pkg;
         wr_pend_t w;
         longint start;
         start = now + cfg.wl();
-        claim_bus(r, 1, start, start + 4);
+        // With write CRC the burst is BL10 like a write burst (interface
+        // specification, section 5.2).
+        claim_bus(r, 1, start, start + burst_beats() / 2);
         // The register changes at the end of the burst, and tMRD_PDA is the
         // greater of 16 nCK and 10 ns, 16 CK up to DDR4-3200.
-        pda_mod_until[r] = start + 4 + cfg.tmod;
-        pda_mrd_until[r] = start + 4 + 16;
+        pda_mod_until[r] = start + burst_beats() / 2 + cfg.tmod;
+        pda_mrd_until[r] = start + burst_beats() / 2 + 16;
+        pda_wait_mark(r);
         w.rank       = r;
         w.key        = 0;
         w.start_beat = 2 * start;
-        w.beats      = 8;
+        w.beats      = burst_beats();
         w.pda        = 1;
         w.pda_index  = index;
         w.pda_op     = op;
@@ -1065,7 +1110,7 @@ package scd_tb_ddr4_pkg;
           w.rank       = r;
           w.key        = 0;
           w.start_beat = 2 * (now + cfg.wl());
-          w.beats      = 8;
+          w.beats      = burst_beats();
           w.pda        = 1;
           w.pda_index  = index;
           w.pda_op     = op;
@@ -1218,6 +1263,25 @@ package scd_tb_ddr4_pkg;
 
     function bit init_complete(int rank);
       return init_step[rank] == INIT_DONE;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // PDA wait of the controller
+    // ------------------------------------------------------------------------
+    // The interface specification takes tMOD for tMRD_PDA and a five-CK
+    // burst with write CRC, so every later command of the rank, another MRS
+    // included, waits WL + 4 + tMOD CK after a PDA MRS, or WL + 5 + tMOD.
+    // This is longer than the device's own tMRD_PDA checked above.
+    longint pda_wait_until[2];
+    int     pda_wait_burst[2];
+
+    function void pda_wait_mark(int r);
+      pda_wait_burst[r] = mr[r][0][2][MR2_WCRC] ? 5 : 4;
+      pda_wait_until[r] = now + cfg.wl() + pda_wait_burst[r] + cfg.tmod;
+    endfunction
+
+    function void pda_wait_check(int r, dev_cmd_e c);
+      need(r, pda_wait_until[r], $sformatf("PDA wait WL + %0d + tMOD before %s", pda_wait_burst[r], c.name()));
     endfunction
 
 `include "scd_tb_ddr4_train.svh"
