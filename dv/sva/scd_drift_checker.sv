@@ -86,21 +86,24 @@ module scd_drift_checker #(
   else $error("MPR exit with PROBE away from 0");
 
   // Once training has started, drift writes only PROBE back to 0 on the rank
-  // it still holds.
+  // it still holds. A write is chosen in the clock before it is offered, so
+  // train_done is taken from that clock, and a PROBE step chosen in the clock
+  // in which training starts is legal.
   a_tap_start_trained :
-  assert property (m_tap_valid && !$past(m_tap_valid) && !train_done |-> m_tap_kind == KIND_PROBE
+  assert property (m_tap_valid && !$past(m_tap_valid) && !$past(train_done) |-> m_tap_kind == KIND_PROBE
                    && m_tap_value == 8'd0 && drift_busy[m_tap_rank])
   else $error("drift tap write other than the PROBE clear started while training waits");
 
   // ==========================================================================
   // One-tap limit against a shadow of every RDOFS
   // ==========================================================================
+  // Training writes RDOFS to 0, so the shadow is held at 0 while train_done
+  // is low, also over an RDOFS write that completes after the fall. The step
+  // is checked when the write is offered, and a_tap_hold keeps it stable.
   logic signed [7:0] shadow[RANKS][`SCD_DQ_BYTES];
-  logic              train_done_q;
 
   always @(posedge clk) begin
-    train_done_q <= train_done;
-    if (!rst_n || (train_done_q && !train_done)) begin
+    if (!rst_n || !train_done) begin
       for (int r = 0; r < RANKS; r++)
         for (int l = 0; l < `SCD_DQ_BYTES; l++) shadow[r][l] <= 8'sd0;
     end else if (m_tap_valid && m_tap_ready && m_tap_kind == KIND_RDOFS && m_tap_lane < 4'd9) begin
@@ -117,7 +120,7 @@ module scd_drift_checker #(
   end
 
   a_one_tap :
-  assert property (m_tap_valid && m_tap_kind == KIND_RDOFS |-> m_tap_lane < 4'd9
+  assert property (m_tap_valid && !$past(m_tap_valid) && m_tap_kind == KIND_RDOFS |-> m_tap_lane < 4'd9
                    && (step == 9'sd1 || step == -9'sd1))
   else $error("drift moved RDOFS by more than one tap");
 

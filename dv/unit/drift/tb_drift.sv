@@ -725,6 +725,55 @@ module tb_drift;
     $display("training start: done");
 
     // ------------------------------------------------------------------------
+    // Training starts in the clock after drift has chosen its next PROBE
+    // step: the step completes, PROBE goes back to 0, MPR mode is left and
+    // the rank is released, with no other tap write
+    // ------------------------------------------------------------------------
+    begin
+      int r;
+      int step_value;
+      bit found;
+      bit offered_before;
+      found = 0;
+      r = 0;
+      t0 = cyc;
+      while (!found && cyc - t0 < 50000) begin
+        @(negedge clk);
+        r = drift_busy[1] ? 1 : 0;
+        found = drift_busy[r] && mpr[r] && mrd_valid && mrd_src == `SCD_SRC_DRIFT && rd_queue.size() == 0
+                && probe[r][0] >= -RANGE && probe[r][0] < RANGE && sweep_reads[r][probe[r][0]+RANGE] == SAMPLES;
+      end
+      if (!found) fail("no last MPR burst of a PROBE step seen");
+
+      // Last burst in clock c, decision in c + 1, next step chosen in c + 2
+      // and offered in c + 3, the clock in which train_done falls
+      step_value = probe[r][0] + 1;
+      repeat (2) @(negedge clk);
+      offered_before = m_tap_valid;
+      @(negedge clk);
+      if (offered_before || !m_tap_valid || m_tap_kind != KIND_PROBE || $signed(m_tap_value) != step_value)
+        fail($sformatf("PROBE step %0d of rank %0d not offered in the clock of the fall", step_value, r));
+      late_zero  = 0;
+      late_other = 0;
+      train_done = 1'b0;
+      t0 = cyc;
+      while (drift_busy[r] && cyc - t0 < 1000) @(posedge clk);
+      if (drift_busy[r]) fail($sformatf("rank %0d not released after a fall with a PROBE step offered", r));
+      if (mpr[r]) fail($sformatf("rank %0d left in MPR mode after a fall with a PROBE step offered", r));
+      repeat (500) @(posedge clk);
+      if (probe[r][0] != 0) fail($sformatf("PROBE of rank %0d left at %0d after the fall", r, probe[r][0]));
+      if (late_zero != 1 || late_other != 1)
+        fail($sformatf("%0d PROBE writes to 0 and %0d other tap writes after the fall, expected 1 and 1",
+                       late_zero, late_other));
+      if (drift_busy != 0) fail("drift took a rank while train_done was low");
+
+      for (int q = 0; q < RANKS; q++) for (int l = 0; l < LANES; l++) rdofs[q][l] = 0;
+      @(negedge clk);
+      train_done = 1'b1;
+    end
+    $display("training start on a PROBE step: done");
+
+    // ------------------------------------------------------------------------
     // Settle time of 60 clocks: the MPR exit of a full measurement and of a
     // stopped one comes at least 60 clocks after the PROBE write to 0
     // ------------------------------------------------------------------------
