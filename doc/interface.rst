@@ -933,8 +933,12 @@ leaves MPR mode on, and after a mode restore it repeats the restored MR3.
 
 Once STATUS.TRAIN_DONE has fallen, drift starts a tap write only to write
 PROBE back to 0 on the rank it still holds, and training takes the tap port
-only after drift has released that rank. An RDOFS update that has not
-started when training starts is dropped.
+only after drift has released that rank. A tap write offered in the clock
+in which STATUS.TRAIN_DONE falls was chosen a clock earlier and completes
+as usual. An RDOFS update that has not started when training starts is
+dropped, and one already offered completes on the PHY before training
+writes RDOFS to 0. Every RDOFS field of DRIFT_LANE reads 0 from the fall
+of STATUS.TRAIN_DONE, also when that update completes after the fall.
 
 From the MPR entry until the wait after the MPR exit has passed, drift
 holds the scheduler off the rank, so no column command, activate or

@@ -207,7 +207,6 @@ module scd_drift #(
   reg [1:0] stop_reg;
   reg [RANKS-1:0] busy_reg;
   reg restart_reg;
-  reg train_done_q;
   reg [15:0] held_reg;
   reg [RANKS-1:0] ref_wait_reg;
   reg redo_reg;
@@ -242,7 +241,6 @@ module scd_drift #(
 
   // A halt ends the measurement once a tap write under way has completed
   wire halt_now = halt && !tap_valid_reg && (state_reg != ST_HALT);
-  wire train_fell = train_done_q && !train_done;
 
   // Nothing new is placed once a stop is asked. A restart after a mode
   // restore comes when MR3 is already back to normal, so a PROBE write or MPR
@@ -341,7 +339,6 @@ module scd_drift #(
       stop_reg        <= STOP_NONE;
       busy_reg        <= {RANKS{1'b0}};
       restart_reg     <= 1'b0;
-      train_done_q    <= 1'b0;
       held_reg        <= 16'd0;
       ref_wait_reg    <= {RANKS{1'b0}};
       redo_reg        <= 1'b0;
@@ -363,20 +360,11 @@ module scd_drift #(
         rdofs_reg[slot] <= 8'sd0;
       end
     end else begin
-      train_done_q <= train_done;
-
       if (mnt_fire) begin
         mnt_valid_reg <= 1'b0;
       end
       if (tap_fire) begin
         tap_valid_reg <= 1'b0;
-      end
-
-      // Training clears RDOFS in the PHY, so the copies follow
-      if (train_fell) begin
-        for (slot = 0; slot < 2 * LANES; slot = slot + 1) begin
-          rdofs_reg[slot] <= 8'sd0;
-        end
       end
 
       // Outstanding MPR read
@@ -671,6 +659,15 @@ module scd_drift #(
       // withdrawn here has never been offered.
       if (halt) begin
         mnt_valid_reg <= 1'b0;
+      end
+
+      // Training writes RDOFS to 0 in the PHY, so the copies read 0 from the
+      // fall of train_done. The clear comes after the sequencer because an
+      // RDOFS write offered before the fall may still complete after it.
+      if (!train_done) begin
+        for (slot = 0; slot < 2 * LANES; slot = slot + 1) begin
+          rdofs_reg[slot] <= 8'sd0;
+        end
       end
     end
   end

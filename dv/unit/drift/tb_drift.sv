@@ -183,6 +183,7 @@ module tb_drift;
   bit    round_open [RANKS];
   int    round_move [RANKS][LANES];
   bit    round_moved[RANKS][LANES];
+  int    round_count[RANKS];
 
   function automatic void sweep_clear(input int r);
     for (int o = 0; o < OFFSETS; o++) begin
@@ -248,6 +249,7 @@ module tb_drift;
       round_moved[r][l] = 0;
     end
     round_open[r] = 1;
+    round_count[r]++;
     meas_done[r].delete();
   endfunction
 
@@ -265,7 +267,7 @@ module tb_drift;
   always @(posedge clk) begin
     for (int r = 0; r < RANKS; r++)
       if (rst_n && drift_busy[r] && (maint_abort[r] || drift_restart[r] || !train_done || halt)) sweep_void[r] = 1;
-    if (rst_n && !train_done) begin
+    if (rst_n && !train_done && !(m_tap_valid && m_tap_kind == KIND_RDOFS)) begin
       for (int r = 0; r < RANKS; r++) begin
         meas_done[r].delete();
         round_open[r] = 0;
@@ -278,6 +280,7 @@ module tb_drift;
   // after a restart has left MPR mode.
   bit tap_waiting;
   bit tap_offered_in_mpr;
+  bit tap_manual;
 
   always @(posedge clk) begin
     if (rst_n && m_tap_valid && m_tap_ready) begin
@@ -316,7 +319,7 @@ module tb_drift;
     end
     if (m_tap_valid && !tap_waiting) tap_offered_in_mpr = mpr[m_tap_rank];
     tap_waiting = rst_n && m_tap_valid && !m_tap_ready;
-    m_tap_ready <= ($urandom_range(3, 0) != 0);
+    if (!tap_manual) m_tap_ready <= ($urandom_range(3, 0) != 0);
   end
 
   // Maintenance port
@@ -473,6 +476,12 @@ module tb_drift;
     @(negedge clk);
     trn_reg_wr = 1'b0;
   endtask
+
+  function automatic int rdofs_field(input int data);
+    byte field;
+    field = data[7:0];
+    return field;
+  endfunction
 
   task automatic reg_read(input int addr, output int data);
     @(negedge clk);
@@ -772,6 +781,106 @@ module tb_drift;
       train_done = 1'b1;
     end
     $display("training start on a PROBE step: done");
+
+    // ------------------------------------------------------------------------
+    // Training starts around the handshake of an RDOFS write held by the PHY,
+    // which completes one clock before the fall, in the clock of the fall, or
+    // one or two clocks after it. Training writes RDOFS to 0, so every copy
+    // reads 0 from the fall on and matches the PHY after training.
+    // ------------------------------------------------------------------------
+    noise_pct = 0;
+    for (int k = 0; k < 4; k++) begin
+      int r;
+      int lag;
+      int lane;
+      int moved;
+      int rounds_before;
+      int writes_before;
+      bit moved_all;
+      r   = k % 2;
+      lag = k - 1;
+
+      // Eye three taps up on every lane, so every round moves each lane up
+      for (int l = 0; l < LANES; l++) eye_pos[r][l] = rdofs[r][l] + 3;
+
+      // After one round has moved every lane to 1, the next RDOFS write is
+      // held, so that it moves a lane from 1 to 2
+      t0 = cyc;
+      moved_all = 0;
+      while (!moved_all && cyc - t0 < 100000) begin
+        @(negedge clk);
+        moved_all = 1;
+        for (int l = 0; l < LANES; l++) if (rdofs[r][l] < 1) moved_all = 0;
+      end
+      if (!moved_all) fail($sformatf("RDOFS of rank %0d not moved up by one round", r));
+      rounds_before = round_count[r];
+      t0 = cyc;
+      while (round_count[r] == rounds_before && cyc - t0 < 100000) @(posedge clk);
+      @(negedge clk);
+      tap_manual  = 1'b1;
+      m_tap_ready = 1'b0;
+      t0 = cyc;
+      while (!(m_tap_valid && m_tap_kind == KIND_RDOFS) && cyc - t0 < 2000) @(negedge clk);
+      if (!(m_tap_valid && m_tap_kind == KIND_RDOFS && m_tap_rank == r)) begin
+        fail($sformatf("no RDOFS write of rank %0d offered after its round", r));
+        lane  = 0;
+        moved = 0;
+      end else begin
+        lane  = m_tap_lane;
+        moved = $signed(m_tap_value);
+        if (moved != rdofs[r][lane] + 1)
+          fail($sformatf("RDOFS write of rank %0d lane %0d to %0d, expected %0d", r, lane, moved, rdofs[r][lane] + 1));
+      end
+
+      // train_done falls in clock F, and the handshake is in clock F + lag
+      repeat (3) @(negedge clk);
+      for (int n = -1; n <= 3; n++) begin
+        @(negedge clk);
+        if (n == 0) train_done = 1'b0;
+        m_tap_ready = (n == lag);
+      end
+      repeat (20) @(posedge clk);
+      if (m_tap_valid) fail($sformatf("tap write of kind %0d offered after the fall", m_tap_kind));
+      if (rdofs[r][lane] != moved)
+        fail($sformatf("held RDOFS write of rank %0d lane %0d not completed (lag %0d)", r, lane, lag));
+
+      // Every copy reads 0 while training runs
+      for (int q = 0; q < RANKS; q++) begin
+        for (int l = 0; l < LANES; l++) begin
+          reg_read(12'h740 + 12'h40 * q + 4 * l, value);
+          if (rdofs_field(value) != 0)
+            fail($sformatf("DRIFT_LANE rank %0d lane %0d RDOFS %0d during training, expected 0 (lag %0d)", q, l,
+                           rdofs_field(value), lag));
+        end
+      end
+
+      // Training writes RDOFS and PROBE to 0 and finishes
+      for (int q = 0; q < RANKS; q++) begin
+        for (int l = 0; l < LANES; l++) begin
+          rdofs[q][l] = 0;
+          probe[q][l] = 0;
+        end
+      end
+      @(negedge clk);
+      tap_manual = 1'b0;
+      train_done = 1'b1;
+      for (int q = 0; q < RANKS; q++) begin
+        for (int l = 0; l < LANES; l++) begin
+          reg_read(12'h740 + 12'h40 * q + 4 * l, value);
+          if (rdofs_field(value) != rdofs[q][l])
+            fail($sformatf("DRIFT_LANE rank %0d lane %0d RDOFS %0d after training, the PHY holds %0d (lag %0d)", q,
+                           l, rdofs_field(value), rdofs[q][l], lag));
+        end
+      end
+
+      // The next update moves the lane by one tap from the PHY value
+      writes_before = rdofs_writes;
+      t0 = cyc;
+      while (rdofs_writes == writes_before && cyc - t0 < 100000) @(posedge clk);
+      if (rdofs_writes == writes_before) fail("no RDOFS write after training");
+    end
+    noise_pct = 10;
+    $display("training start on an RDOFS write: done");
 
     // ------------------------------------------------------------------------
     // Settle time of 60 clocks: the MPR exit of a full measurement and of a
