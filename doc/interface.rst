@@ -772,10 +772,8 @@ Training runs when initialization completes, on every rank enabled in
 TRN_CTRL.RANK_EN, and again when firmware sets CTRL.TRAIN_START. While it
 runs STATUS.TRAIN_BUSY is set, and no line is granted to the queues. The
 steps run per rank, rank 0 first, in the order WLVL, GATE, DESKEW and VREF,
-and a step disabled in TRN_CTRL.STEP_EN is skipped. With no rank or no step
-enabled, STATUS.TRAIN_DONE follows initialization within two clocks, and a
-TRAIN_START clears it for three clocks. Both enables are 0 after reset, so
-training is off until firmware enables it.
+and a step disabled in TRN_CTRL.STEP_EN is skipped. Both enables are 0
+after reset, so no step runs until firmware enables one.
 
 When training starts, STATUS.TRAIN_DONE falls at once and no further line
 is granted. A TRAIN_START written while training or an APPLY runs is held,
@@ -786,8 +784,9 @@ from traffic until PROBE is back at 0 and MPR mode has been left. STATUS.TRAIN_B
 drift tap write under way has completed and the lines already queued have
 been issued, so training can be started under traffic and never shares the
 tap port with drift. Training then writes RDOFS and PROBE to 0 on every
-lane of every present rank before its first step. A step does not
-start on a rank while a refresh sequence runs on it.
+lane of every present rank before its first step. A run with no rank or no
+step enabled starts in the same way and ends after these writes. A step does
+not start on a rank while a refresh sequence runs on it.
 
 Mode-register opcodes are built from the active MR copies with only the
 training bits changed. tMOD and tMRD are taken from the timing registers

@@ -329,7 +329,6 @@ module scd_train_seq #(
   wire write_back = (state_reg != ST_CLEAR) && (state_reg != ST_NEXT) && (state_reg != ST_ADVANCE);
   assign accept_clear = (state_reg == ST_NEXT)
       || ((state_reg == ST_RESULT) && tap_fire && result_last && !applying_reg && write_step);
-  wire no_work = ((rank_en & {two_ranks, 1'b1}) == 2'b00) || (step_en == 4'd0);
 
   always @(*) begin
     sweep_clear = (state_reg == ST_NEXT) || restart_take
@@ -487,13 +486,9 @@ module scd_train_seq #(
               start_reg <= 1'b0;
               rank_reg  <= 1'b0;
               step_reg  <= STEP_WLVL;
-              if (no_work) begin
-                done_reg <= 1'b1;
-              end else begin
-                done_reg  <= 1'b0;
-                clear_reg <= 2'd0;
-                state_reg <= ST_CLEAR;
-              end
+              done_reg  <= 1'b0;
+              clear_reg <= 2'd0;
+              state_reg <= ST_CLEAR;
             end else if (apply_taken != 2'b00) begin
               applying_reg <= 1'b1;
               busy_reg     <= 1'b1;
@@ -507,7 +502,9 @@ module scd_train_seq #(
           // ended. A measurement stopped here writes PROBE back to 0 and
           // leaves MPR mode first, and the reads held behind it drain after
           // the release. Then RDOFS and PROBE of every lane of each present
-          // rank to 0.
+          // rank to 0. A start with no rank or no step enabled still clears
+          // them, because drift holds its RDOFS copies at 0 from the fall of
+          // train_done.
           ST_CLEAR: begin
             if (!busy_reg) begin
               busy_reg <= queues_empty && !drift_busy && !drift_tap_valid;

@@ -662,6 +662,77 @@ module tb_train;
     if (train_done) fail("train_done stayed high during training");
   endtask
 
+  // ==========================================================================
+  // Starts with no work
+  // ==========================================================================
+  int step_taps;
+
+  always @(posedge clk) if (rst_n && m_tap_valid && m_tap_ready && m_tap_kind < KIND_RDOFS) step_taps++;
+
+  // RDOFS as drift leaves it, with PROBE back at 0
+  function automatic void move_rdofs();
+    for (int r = 0; r < RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        case (l % 3)
+          0: tap_rdofs[r][l] = 0;
+          1: tap_rdofs[r][l] = $urandom_range(6, 1);
+          default: tap_rdofs[r][l] = -int'($urandom_range(6, 1));
+        endcase
+        tap_probe[r][l] = 0;
+      end
+    end
+  endfunction
+
+  function automatic void check_cleared(input string what);
+    int ranks;
+    ranks = cfg_feat[`SCD_FEAT_TWO_RANKS] ? 2 : 1;
+    for (int r = 0; r < ranks; r++)
+      for (int l = 0; l < LANES; l++)
+        if (tap_rdofs[r][l] != 0 || tap_probe[r][l] != 0)
+          fail($sformatf("%s: rank %0d lane %0d RDOFS %0d and PROBE %0d at the PHY with train_done set, expected 0",
+                         what, r, l, tap_rdofs[r][l], tap_probe[r][l]));
+  endfunction
+
+  // With traffic set, the start finds lines queued and drift holding rank 0
+  // in a measurement, and the test plays drift writing PROBE back to 0 before
+  // the release.
+  task automatic start_no_work(input int ctrl, input bit traffic, input string what);
+    int mrs_before;
+    int taps_before;
+    int busy_taps;
+    reg_write(12'h400, ctrl);
+    move_rdofs();
+    mrs_before  = mrs_count;
+    taps_before = step_taps;
+    if (traffic) begin
+      for (int l = 0; l < LANES; l++) tap_probe[0][l] = 4;
+      queues_empty = 1'b0;
+      drift_busy   = 1'b1;
+    end
+    @(negedge clk);
+    train_start = 1'b1;
+    @(negedge clk);
+    train_start = 1'b0;
+    if (traffic) begin
+      busy_taps = tap_writes;
+      repeat (50) begin
+        @(posedge clk);
+        if (train_done) begin
+          fail($sformatf("%s: train_done set while lines were queued and drift held rank 0", what));
+          break;
+        end
+      end
+      if (tap_writes != busy_taps) fail($sformatf("%s: tap write while drift held rank 0", what));
+      @(negedge clk);
+      for (int l = 0; l < LANES; l++) tap_probe[0][l] = 0;
+      queues_empty = 1'b1;
+      drift_busy   = 1'b0;
+    end
+    wait_done(2000);
+    check_cleared(what);
+    if (mrs_count != mrs_before || step_taps != taps_before) fail($sformatf("%s: a step ran", what));
+  endtask
+
   // Accuracy of every lane and bit against the planted eyes
   task automatic check_accuracy(input int ranks, output int lanes_total, output int lanes_far);
     int d;
@@ -895,20 +966,45 @@ module tb_train;
     rst_n = 1'b1;
 
     // ------------------------------------------------------------------------
-    // Disabled by reset: train_done follows init_done
+    // Disabled by reset: RDOFS and PROBE cleared, no step
     // ------------------------------------------------------------------------
     repeat (5) @(posedge clk);
     if (train_done) fail("train_done before init_done");
     @(negedge clk);
     init_done = 1'b1;
-    repeat (3) @(posedge clk);
-    if (!train_done) fail("train_done does not follow init_done with training disabled");
-    if (train_busy || tap_writes != 0 || mrs_count != 0) fail("disabled training did something");
+    wait_done(2000);
+    check_cleared("boot training with TRN_CTRL 0");
+    if (mrs_count != 0 || step_taps != 0) fail("disabled training ran a step");
     reg_read(12'h404, value);
     if (value != 32'h023F_0437) fail($sformatf("TRN_CFG0 reset %08x", value));
     reg_read(12'h400, value);
     if (value != 0) fail($sformatf("TRN_CTRL reset %08x", value));
     $display("disabled: done");
+
+    // ------------------------------------------------------------------------
+    // Starts with no rank or no step enabled, with RDOFS left moved by drift:
+    // the start waits like a run, RDOFS and PROBE are cleared, and no step
+    // runs. Last, a re-initialization with training disabled.
+    // ------------------------------------------------------------------------
+    start_no_work(32'h3C, 0, "TRAIN_START with RANK_EN 0");
+    start_no_work(32'h03, 1, "TRAIN_START with STEP_EN 0 under traffic");
+    cfg_feat[`SCD_FEAT_TWO_RANKS] = 1'b0;
+    start_no_work(32'h3E, 0, "TRAIN_START with only the absent rank 1 enabled");
+    cfg_feat[`SCD_FEAT_TWO_RANKS] = 1'b1;
+
+    reg_write(12'h400, 32'h0);
+    move_rdofs();
+    total = mrs_count;
+    far = step_taps;
+    @(negedge clk);
+    init_done = 1'b0;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    init_done = 1'b1;
+    wait_done(2000);
+    check_cleared("re-initialization with TRN_CTRL 0");
+    if (mrs_count != total || step_taps != far) fail("re-initialization with TRN_CTRL 0 ran a step");
+    $display("start with no work: done");
 
     // ------------------------------------------------------------------------
     // Both ranks, random eyes, 10 % noise, refresh pause and a restart
