@@ -771,9 +771,9 @@ tREFI after the postponement limit. The longest stretch of training with
 no tap boundary is the per-device VREFDQ write through PDA, about 1,200
 clocks.
 
-``train_done`` is high once boot training has finished on every enabled
-rank, or within two clocks of ``init_done`` when no rank or no step is
-enabled. It is low while a ``train_start`` taken during a run or an apply
+``train_done`` is high once the run that follows ``init_done`` has
+finished. With no rank or no step enabled that run is the clear of RDOFS
+and PROBE alone. It is low while a ``train_start`` taken during a run or an apply
 waits for its own run. The arbiter grants lines only while ``init_done`` and
 ``train_done`` are both high and the register unit's ``apply_hold`` is low.
 

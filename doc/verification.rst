@@ -155,7 +155,9 @@ tb_train        every step on both ranks with random eyes, 10 percent noise,
                 GATE taps back at their stored results, failure codes and
                 interrupt unchanged, BUSY and DONE clear, TRAIN_START
                 ignored) and the restart that follows, which clears RDOFS
-                and PROBE and trains again from WLVL on rank 0
+                and PROBE and trains again from WLVL on rank 0, and
+                starts with no rank, no step or only an absent rank
+                enabled, each clearing RDOFS and PROBE
 tb_drift        a slow ramp with 10 percent noise, each RDOFS move checked
                 against the centres and medians of the sweeps the stand-in
                 returned, ``maint_abort`` during a measurement, ``maint_ok``
