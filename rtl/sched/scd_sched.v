@@ -220,6 +220,7 @@ module scd_sched #(
   wire [     BANKS-1:0] cas_wr_bank_ok;
   wire [     BANKS-1:0] act_bank_ok;
   wire [     BANKS-1:0] pre_entry_ok;
+  wire [     BANKS-1:0] reserve_spent;
 
   // bus direction and enables for the queues
   wire                  write_mode_reg;
@@ -302,6 +303,7 @@ module scd_sched #(
       .cas_wr_bank_ok    (cas_wr_bank_ok),
       .act_bank_ok       (act_bank_ok),
       .pre_entry_ok      (pre_entry_ok),
+      .reserve_spent     (reserve_spent),
       .write_mode        (write_mode_reg),
       .merge_hold        (merge_hold_reg),
       .read_enable       (read_enable),
@@ -523,6 +525,7 @@ module scd_sched #(
       .cas_wr_bank_ok    (cas_wr_bank_ok),
       .act_bank_ok       (act_bank_ok),
       .pre_entry_ok      (pre_entry_ok),
+      .reserve_spent     (reserve_spent),
       .write_mode_reg    (write_mode_reg),
       .merge_hold_reg    (merge_hold_reg),
       .read_enable       (read_enable),

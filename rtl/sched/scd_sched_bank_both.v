@@ -32,6 +32,8 @@ module scd_sched_bank_both #(
     output wire [BANKS-1:0] ap_bank,
     output reg  [BANKS-1:0] reserved_reg,
     output reg  [BANKS-1:0] early_hit_reg,
+    output reg  [BANKS-1:0] rq_late_miss_reg,
+    output reg  [BANKS-1:0] wq_late_miss_reg,
     output wire [BANKS-1:0] rq_act_bank_ok,
     output wire [BANKS-1:0] wq_act_bank_ok
 );
@@ -50,19 +52,25 @@ module scd_sched_bank_both #(
   assign ap_bank      = ~hit_two & miss_any;
 
   // A late miss of the bus direction reserves its bank, and younger hits
-  // stop. Late hits of the bus direction that are older than the miss keep
-  // the bank open until they are served.
+  // stop. Late hits of the bus direction that are older than every late
+  // miss of the bank keep it open until they are served. The age order of
+  // the two queues is not known, so a late miss of one queue counts as
+  // older than every hit of the other.
   always @(posedge clk) begin
     if (!rst_n) begin
-      reserved_reg  <= {BANKS{1'b0}};
-      early_hit_reg <= {BANKS{1'b0}};
-      rq_miss_reg   <= {BANKS{1'b0}};
-      wq_miss_reg   <= {BANKS{1'b0}};
+      reserved_reg     <= {BANKS{1'b0}};
+      early_hit_reg    <= {BANKS{1'b0}};
+      rq_late_miss_reg <= {BANKS{1'b0}};
+      wq_late_miss_reg <= {BANKS{1'b0}};
+      rq_miss_reg      <= {BANKS{1'b0}};
+      wq_miss_reg      <= {BANKS{1'b0}};
     end else begin
-      reserved_reg  <= late_miss_any;
-      early_hit_reg <= (rq_bank_early_hit & {BANKS{~write_mode}}) | wq_bank_early_hit;
-      rq_miss_reg   <= rq_bank_miss;
-      wq_miss_reg   <= wq_bank_miss;
+      reserved_reg     <= late_miss_any;
+      early_hit_reg    <= (rq_bank_early_hit & {BANKS{~write_mode}}) | wq_bank_early_hit;
+      rq_late_miss_reg <= rq_bank_late_miss & {BANKS{~write_mode}};
+      wq_late_miss_reg <= wq_bank_late_miss;
+      rq_miss_reg      <= rq_bank_miss;
+      wq_miss_reg      <= wq_bank_miss;
     end
   end
 

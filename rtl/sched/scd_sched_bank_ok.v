@@ -52,6 +52,7 @@ module scd_sched_bank_ok #(
     output wire [BANKS-1:0] cas_wr_bank_ok,
     output wire [BANKS-1:0] act_bank_ok,
     output wire [BANKS-1:0] pre_bank_base,
+    output wire [BANKS-1:0] reserve_spent,
     output wire [BANKS-1:0] reserve_expired,
     output wire [BANKS-1:0] page_expired
 );
@@ -175,10 +176,11 @@ module scd_sched_bank_ok #(
   // ==========================================================================
   // A reserved bank grants RESERVE_LIMIT column commands to the late hits
   // of its open row, counted from the reservation or from its last
-  // activate. Then it takes no more column commands and is closed for the
-  // late miss, so a stream of younger late hits cannot hold it. The limit
-  // waits while late hits older than the miss remain, because closing the
-  // row under them would only have it opened again for the oldest.
+  // activate, and the count then holds. A spent bank takes column commands
+  // only from its early hits, the late hits that no late miss of the bus
+  // direction is older than. Once none is left the bank is closed for the
+  // miss, so a stream of younger late hits cannot hold it, and older late
+  // hits are served from the open row before the miss.
   localparam RESERVE_W = 2;
   localparam [RESERVE_W-1:0] RESERVE_LIMIT = 2'd3;
 
@@ -189,10 +191,11 @@ module scd_sched_bank_ok #(
       localparam [BANK_W-1:0] BANK_ID = gb;
       wire [RESERVE_W-1:0] count = reserve_count_reg[gb*RESERVE_W+:RESERVE_W];
       wire reset_count = !reserved[gb] || (act_fire && (act_bank == BANK_ID));
-      assign reserve_expired[gb] = reserved[gb] & (count == RESERVE_LIMIT) & ~early_hit[gb];
+      assign reserve_spent[gb]   = reserved[gb] & (count == RESERVE_LIMIT);
+      assign reserve_expired[gb] = reserve_spent[gb] & ~early_hit[gb];
       always @(posedge clk) begin
         if (!rst_n || reset_count) reserve_count_reg[gb*RESERVE_W+:RESERVE_W] <= {RESERVE_W{1'b0}};
-        else if (cas_fire && (cas_bank == BANK_ID) && !reserve_expired[gb])
+        else if (cas_fire && (cas_bank == BANK_ID) && (count != RESERVE_LIMIT))
           reserve_count_reg[gb*RESERVE_W+:RESERVE_W] <= count + {{(RESERVE_W - 1) {1'b0}}, 1'b1};
       end
     end

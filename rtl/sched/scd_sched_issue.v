@@ -152,6 +152,7 @@ module scd_sched_issue #(
     output wire [BANKS-1:0] cas_wr_bank_ok,
     output wire [BANKS-1:0] act_bank_ok,
     output wire [BANKS-1:0] pre_entry_ok,
+    output wire [BANKS-1:0] reserve_spent,
 
     // bus direction and enables for the queues
     output wire write_mode_reg,
@@ -301,6 +302,7 @@ module scd_sched_issue #(
       .cas_wr_bank_ok (cas_wr_bank_ok),
       .act_bank_ok    (act_bank_ok),
       .pre_bank_base  (pre_bank_base),
+      .reserve_spent  (reserve_spent),
       .reserve_expired(reserve_expired),
       .page_expired   (page_expired)
   );

@@ -56,6 +56,7 @@ module scd_sched_queues #(
     input wire [           BANKS-1:0] cas_wr_bank_ok,
     input wire [           BANKS-1:0] act_bank_ok,
     input wire [           BANKS-1:0] pre_entry_ok,
+    input wire [           BANKS-1:0] reserve_spent,
 
     // bus direction and enables
     input wire write_mode,
@@ -222,6 +223,8 @@ module scd_sched_queues #(
   // ==========================================================================
   wire [     BANKS-1:0] rq_act_bank_ok;
   wire [     BANKS-1:0] wq_act_bank_ok;
+  wire [     BANKS-1:0] rq_late_miss_reg;
+  wire [     BANKS-1:0] wq_late_miss_reg;
 
   wire [RD_ENTRIES-1:0] rd_line_match;
   wire [RD_ENTRIES-1:0] rd_undelivered;
@@ -289,6 +292,8 @@ module scd_sched_queues #(
       .act_bank_ok     (rq_act_bank_ok),
       .pre_bank_ok     (pre_entry_ok),
       .bank_reserved   (reserved_reg),
+      .bank_spent      (reserve_spent),
+      .other_late_miss (wq_late_miss_reg),
       .cas_enable      (read_enable),
       .queue_preferred (~write_mode),
       .age_cap         (age_cap),
@@ -404,6 +409,8 @@ module scd_sched_queues #(
       .act_bank_ok      (wq_act_bank_ok),
       .pre_bank_ok      (pre_entry_ok),
       .bank_reserved    (reserved_reg),
+      .bank_spent       (reserve_spent),
+      .other_late_miss  (rq_late_miss_reg),
       .write_mode       (write_mode),
       .write_enable     (write_enable),
       .rmw_enable       (rmw_enable),
@@ -514,6 +521,8 @@ module scd_sched_queues #(
       .ap_bank          (ap_bank),
       .reserved_reg     (reserved_reg),
       .early_hit_reg    (early_hit_reg),
+      .rq_late_miss_reg (rq_late_miss_reg),
+      .wq_late_miss_reg (wq_late_miss_reg),
       .rq_act_bank_ok   (rq_act_bank_ok),
       .wq_act_bank_ok   (wq_act_bank_ok)
   );

@@ -45,6 +45,8 @@ module scd_sched_rdq #(
     input wire [                  BANKS-1:0] act_bank_ok,
     input wire [                  BANKS-1:0] pre_bank_ok,
     input wire [                  BANKS-1:0] bank_reserved,
+    input wire [                  BANKS-1:0] bank_spent,
+    input wire [                  BANKS-1:0] other_late_miss,
     input wire                               cas_enable,
     input wire                               queue_preferred,
     input wire [                       15:0] age_cap,
@@ -173,7 +175,8 @@ module scd_sched_rdq #(
   wire [           ENTRIES-1:0] dram;
   wire [           ENTRIES-1:0] aged;
   wire [           ENTRIES-1:0] late;
-  wire [           ENTRIES-1:0] early;
+  wire [           ENTRIES-1:0] late_miss;
+  wire [           ENTRIES-1:0] behind;
   wire [           ENTRIES-1:0] urgent;
   wire [           ENTRIES-1:0] hit_now;
   wire [           ENTRIES-1:0] cas_req;
@@ -190,6 +193,10 @@ module scd_sched_rdq #(
   wire [           ENTRIES-1:0] prefer;
   wire [     ENTRIES*PORTS-1:0] port_hot;
   wire [             PORTS-1:0] prefer_port;
+  wire [           ENTRIES-1:0] allocating;
+  wire [           ENTRIES-1:0] ins_same;
+  wire [   ENTRIES*ENTRIES-1:0] same_bank;
+  wire [   ENTRIES*ENTRIES-1:0] older;
 
   genvar gi;
   genvar gp;
@@ -214,7 +221,7 @@ module scd_sched_rdq #(
       reg [RETRY_W-1:0] retry_reg;
       reg failed_reg;
       reg report_reg;
-      reg early_reg;
+      reg behind_reg;
 
       wire [BANK_W-1:0] bank = bank_of(rank_reg, bg_reg, ba_reg);
       wire alloc = ins_valid & (ins_index == ENTRY_ID);
@@ -256,12 +263,15 @@ module scd_sched_rdq #(
       assign pend[gi] = (state_reg == ST_PEND);
       assign dram[gi] = pend[gi] & ~has_src_reg;
       assign late[gi] = dram[gi] & aged[gi];
-      assign early[gi] = early_reg;
+      assign late_miss[gi] = late[gi] & ~hit_now[gi];
+      assign behind[gi] = behind_reg;
       assign urgent[gi] = urgent_reg;
       assign hit_now[gi] = hit_reg & open;
+      assign allocating[gi] = alloc;
+      assign ins_same[gi] = (bank == ins_bank);
 
       assign cas_req[gi]      = dram[gi] & hit_now[gi] & cas_bank_ok[bank] & ~inflight &
-          cas_enable & ~reserve_block;
+          cas_enable & ~reserve_block & ~(bank_spent[bank] & behind_reg);
       assign act_req[gi] = dram[gi] & ~open & act_bank_ok[bank] & ~reserve_block;
       assign pre_req[gi] = dram[gi] & open & ~hit_reg & pre_bank_ok[bank];
       assign fwd_req[gi]      = pend[gi] & has_src_reg & wr_full[src_reg[WR_IDX_W-1:0]] &
@@ -352,11 +362,14 @@ module scd_sched_rdq #(
         else hit_reg <= hit_next;
       end
 
-      // Entries turn late in age order, so an entry that was late before a
-      // late miss reserved its bank is older than that miss.
+      // An older late miss waits for the bank. Every live entry is older
+      // than a new one, so the mark starts set.
       always @(posedge clk) begin
-        if (!rst_n || alloc) early_reg <= 1'b0;
-        else early_reg <= late[gi] & (early_reg | ~bank_reserved[bank]);
+        if (!rst_n) behind_reg <= 1'b0;
+        else if (alloc) behind_reg <= 1'b1;
+        else
+          behind_reg <= |(older[gi*ENTRIES+:ENTRIES] & same_bank[gi*ENTRIES+:ENTRIES] & late_miss) |
+              other_late_miss[bank];
       end
 
       // request fields
@@ -369,6 +382,27 @@ module scd_sched_rdq #(
           col_reg  <= ins_col;
           src_reg  <= ins_src;
         end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Same-bank pairs
+  // ==========================================================================
+  // One register per pair of entries, loaded at the insert of either
+  // entry. Bits that name a free entry are stale and masked by late_miss.
+  genvar gj;
+  generate
+    for (gi = 0; gi < ENTRIES; gi = gi + 1) begin : g_pair_row
+      assign same_bank[gi*ENTRIES+gi] = 1'b0;
+      for (gj = 0; gj < gi; gj = gj + 1) begin : g_pair
+        reg same_reg;
+        always @(posedge clk) begin
+          if (allocating[gi]) same_reg <= ins_same[gj];
+          else if (allocating[gj]) same_reg <= ins_same[gi];
+        end
+        assign same_bank[gi*ENTRIES+gj] = same_reg;
+        assign same_bank[gj*ENTRIES+gi] = same_reg;
       end
     end
   endgenerate
@@ -397,8 +431,6 @@ module scd_sched_rdq #(
   // ==========================================================================
   // Age order and pickers
   // ==========================================================================
-  wire [ENTRIES*ENTRIES-1:0] older;
-
   scd_sched_age #(
       .ENTRIES(ENTRIES)
   ) u_age (
@@ -535,9 +567,9 @@ module scd_sched_rdq #(
       .bank_flat     (bank_flat),
       .hit_pending   (hit_pending),
       .miss_pending  (miss_pending),
-      .late_miss     (late & ~hit_now),
+      .late_miss     (late_miss),
       .late_hit      (late & hit_now),
-      .early_hit     (early & late & hit_now),
+      .early_hit     (late & hit_now & ~behind),
       .bank_hit      (bank_hit),
       .bank_hit2     (bank_hit2),
       .bank_miss     (bank_miss),

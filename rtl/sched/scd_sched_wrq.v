@@ -59,6 +59,8 @@ module scd_sched_wrq #(
     input wire [BANKS-1:0] act_bank_ok,
     input wire [BANKS-1:0] pre_bank_ok,
     input wire [BANKS-1:0] bank_reserved,
+    input wire [BANKS-1:0] bank_spent,
+    input wire [BANKS-1:0] other_late_miss,
     input wire             write_mode,
     input wire             write_enable,
     input wire             rmw_enable,
@@ -213,6 +215,10 @@ module scd_sched_wrq #(
   wire [           ENTRIES-1:0] report;
   wire [           ENTRIES-1:0] read_back;
   wire [           ENTRIES-1:0] write_back;
+  wire [           ENTRIES-1:0] allocating;
+  wire [           ENTRIES-1:0] ins_same;
+  wire [   ENTRIES*ENTRIES-1:0] same_bank;
+  wire [   ENTRIES*ENTRIES-1:0] older;
 
   genvar gi;
   generate
@@ -237,7 +243,7 @@ module scd_sched_wrq #(
       reg [RETRY_W-1:0] retry_reg;
       reg failed_reg;
       reg report_reg;
-      reg early_reg;
+      reg behind_reg;
       reg dm_reg;
       reg [PIN_W-1:0] pin_reg;
       reg [RD_ENTRIES-1:0] war_reg;
@@ -311,11 +317,14 @@ module scd_sched_wrq #(
       assign urgent[gi] = urgent_reg;
       assign in_direction[gi] = write_ok[gi] | ~write_mode;
       assign reserving[gi] = late[gi] & ~hit_now[gi] & (write_mode ? write_ok[gi] : rmw_ok[gi]);
-      assign early_hit[gi] = early_reg & late[gi] & hit_now[gi] &
+      assign early_hit[gi] = ~behind_reg & late[gi] & hit_now[gi] &
           (write_mode ? write_ok[gi] : rmw_ok[gi]);
       assign hit_now[gi] = hit_reg & open;
+      assign allocating[gi] = alloc;
+      assign ins_same[gi] = (bank == ins_bank);
 
       assign cas_req[gi] = hit_now[gi] & ~inflight & ~reserve_block &
+          ~(bank_spent[bank] & behind_reg) &
           ((write_ok[gi] & write_enable & cas_wr_bank_ok[bank]) |
            (rmw_ok[gi] & rmw_enable & cas_rd_bank_ok[bank]));
       assign act_req[gi] = dram[gi] & ~open & act_bank_ok[bank] & ~reserve_block;
@@ -428,10 +437,13 @@ module scd_sched_wrq #(
         else hit_reg <= hit_next;
       end
 
-      // late before its bank was reserved, as in the read queue
+      // an older late miss of the bus direction waits for the bank
       always @(posedge clk) begin
-        if (!rst_n || alloc) early_reg <= 1'b0;
-        else early_reg <= late[gi] & (early_reg | ~bank_reserved[bank]);
+        if (!rst_n) behind_reg <= 1'b0;
+        else if (alloc) behind_reg <= 1'b1;
+        else
+          behind_reg <= |(older[gi*ENTRIES+:ENTRIES] & same_bank[gi*ENTRIES+:ENTRIES] & reserving) |
+              other_late_miss[bank];
       end
 
       // request fields
@@ -449,10 +461,27 @@ module scd_sched_wrq #(
   endgenerate
 
   // ==========================================================================
+  // Same-bank pairs, as in the read queue
+  // ==========================================================================
+  genvar gj;
+  generate
+    for (gi = 0; gi < ENTRIES; gi = gi + 1) begin : g_pair_row
+      assign same_bank[gi*ENTRIES+gi] = 1'b0;
+      for (gj = 0; gj < gi; gj = gj + 1) begin : g_pair
+        reg same_reg;
+        always @(posedge clk) begin
+          if (allocating[gi]) same_reg <= ins_same[gj];
+          else if (allocating[gj]) same_reg <= ins_same[gi];
+        end
+        assign same_bank[gi*ENTRIES+gj] = same_reg;
+        assign same_bank[gj*ENTRIES+gi] = same_reg;
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
   // Age order and pickers
   // ==========================================================================
-  wire [ENTRIES*ENTRIES-1:0] older;
-
   scd_sched_age #(
       .ENTRIES(ENTRIES)
   ) u_age (

@@ -2003,6 +2003,93 @@ module sched_env #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Late hits and late misses of one bank
+  // ---------------------------------------------------------------------------
+  // Requests of one bank wait under a freeze until every one is late, and
+  // are then let go together. Late requests of one bank and direction are
+  // served oldest first, so each late miss waits for the late hits older
+  // than it, and those hits share one activate of their row.
+  int late_acts[$];
+
+  task automatic late_order_check(input string what, input int base, input int count,
+                                  input int bank, input int expected_acts[$]);
+    int start;
+    int order[$];
+    late_acts = {};
+    start = cyc;
+    freeze_off();
+    while ((reqs[base+count-1].first_cas_cyc < 0 || order.size() < count) && cyc - start < 4000)
+    begin
+      @(posedge clk);
+      if (m_act_valid && act_accept && act_bank_now == bank) late_acts.push_back(int'(m_act_row));
+      order = {};
+      for (int i = base; i < base + count; i++) if (reqs[i].first_cas_cyc >= 0) order.push_back(i);
+    end
+    drain(what, 4000);
+    order.sort() with (reqs[item].first_cas_cyc);
+    $display("[%s] %s: rows activated %p, served in %0d clocks", NAME, what, late_acts, cyc - start);
+    if (late_acts != expected_acts)
+      fail($sformatf("%s: rows activated %p, expected %p", what, late_acts, expected_acts));
+    foreach (order[k])
+      if (order[k] != base + k) begin
+        fail($sformatf("%s: request %0d served as number %0d of the bank, not in age order",
+                       what, order[k], k));
+        break;
+      end
+  endtask
+
+  // Case 1: the bank is closed by a refresh before the requests turn late,
+  // so every one of them is late while it is a miss.
+  // Case 2: the age cap drops under traffic, so the misses turn late long
+  // before the older hits, and two misses reserve the bank one after the
+  // other.
+  task automatic run_late_order();
+    int base;
+    int bank;
+    stim_t s;
+    reject_pct = 0;
+    refresh_on = 0;
+
+    for (int write = 0; write < 2; write++) begin
+      automatic string what = write ? "late writes, closed bank" : "late reads, closed bank";
+      set_cfg(8, 2, 64, 2000, 8, 4);
+      bank = bank_of(0, 1, 1);
+      stim_q.push_back(make_stim(write, 0, 1, 1, 80, 0));
+      drain({what, " setup"}, 400);
+      freeze_on();
+      base = reqs.size();
+      for (int n = 0; n < 25; n++) begin
+        s = make_stim(write, 0, 1, 1, (n == 12) ? 81 : 80, 1 + n);
+        s.port = (n == 12) ? 0 : 1 + n % 3;
+        stim_q.push_back(s);
+      end
+      while (stim_q.size() > 0 || s_ins_valid) @(posedge clk);
+      refresh_rank_now = 0;
+      wait_clocks(64 + 40);
+      late_order_check(what, base, 25, bank, {80, 81, 80});
+    end
+
+    set_cfg(8, 2, 400, 2000, 8, 4);
+    bank = bank_of(0, 2, 1);
+    stim_q.push_back(make_stim(0, 0, 2, 1, 82, 0));
+    drain("late reads, falling age cap setup", 400);
+    freeze_on();
+    base = reqs.size();
+    for (int n = 0; n < 6; n++) stim_q.push_back(make_stim(0, 0, 2, 1, 82, 1 + n));
+    while (stim_q.size() > 0 || s_ins_valid) @(posedge clk);
+    set_cfg(8, 2, 20, 2000, 8, 4);
+    wait_clocks(2);
+    stim_q.push_back(make_stim(0, 0, 2, 1, 83, 0));
+    for (int n = 0; n < 4; n++) stim_q.push_back(make_stim(0, 0, 2, 1, 82, 7 + n));
+    stim_q.push_back(make_stim(0, 0, 2, 1, 84, 0));
+    for (int n = 0; n < 4; n++) stim_q.push_back(make_stim(0, 0, 2, 1, 82, 11 + n));
+    while (stim_q.size() > 0 || s_ins_valid) @(posedge clk);
+    wait_clocks(400 + 20);
+    late_order_check("late reads, falling age cap", base, 16, bank, {83, 82, 84, 82});
+    reject_pct = 10;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Update hold
   // ---------------------------------------------------------------------------
   // The bank unit refuses every candidate for longer than the age slack of
@@ -2307,6 +2394,7 @@ module sched_env #(
     wait_clocks(5);
 
     if (DIRECTED) run_directed();
+    if (DIRECTED && RD_ENTRIES >= 32 && WR_ENTRIES >= 32) run_late_order();
     if (DIRECTED) run_recovery();
     if (DIRECTED) run_update_hold();
     if (DIRECTED) test_fwd_wait();
