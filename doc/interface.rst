@@ -577,8 +577,10 @@ later the time of its write. An issue time ``t`` is at or after a bound
 ``s`` when ``(t - s) mod 4096`` is below 2048.
 
 A written entry stays in the write queue, with its write buffer line, until
-ERR_WINDOW.CRC_WIN clocks have passed since its issue time and at least
-SCH1.RETAIN clocks have passed. It also stays while a pending forward reads
+the larger of ERR_WINDOW.PAR_WIN and ERR_WINDOW.CRC_WIN has passed in
+clocks since its issue time and at least SCH1.RETAIN clocks have passed. A
+replay writes again every write of the parity and CRC windows (section
+8.4), so either window can need the line. It also stays while a pending forward reads
 its line, and no written entry leaves the queue while the error unit holds
 placement.
 
@@ -639,7 +641,7 @@ scrub, written                  at or after the write bound. Only the write is
 
 A write that leaves the queue in the clock of the request is not rolled
 back. The error unit holds placement before it requests a rollback, which
-keeps every write of the CRC window in the queue.
+keeps every write of the parity and CRC windows in the queue.
 
 6.8 Read Failures
 -----------------
@@ -1242,9 +1244,9 @@ longest tPAR_ALERT_ON, the failing command is no older than the logged one.
 
 During a replay a master loses no request and sees no response out of
 order. Requests still enter the queues, and R and B are delayed by the
-freeze and by the commands issued again. Every write of the CRC window is
-written again in its original order, and every read of the parity window
-reads the DRAM again after those writes. A parity replay holds traffic for
+freeze and by the commands issued again. Every write of the CRC or the
+parity window is written again in its original order, and every read of
+the parity window reads the DRAM again after those writes. A parity replay holds traffic for
 about PAR_PW / 4 clocks plus about 25 clocks per rank, 60 clocks more for
 a rank whose MR6 is restored, about 16 clocks more for each gear-down
 entry it sends, and a CRC replay for a few clocks beyond the pulse.
@@ -1635,8 +1637,9 @@ REF2      7:4      PULLIN        8
 
 A weight is the number of consecutive grants a port may take while others
 wait. FWD_WAIT is the number of clocks a forward waits for the write buffer
-before one write column command is held back for it. A write stays in the write queue for at least RETAIN clocks after its
-column command, and also for the CRC window (section 6.5). RETAIN must be
+before one write column command is held back for it. A write stays in the
+write queue for at least RETAIN clocks after its column command, and also
+for the larger of the parity and CRC windows (section 6.5). RETAIN must be
 zero while write CRC and CA parity are off.
 
 9.6 Address Map

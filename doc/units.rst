@@ -375,9 +375,9 @@ entry).
 The scheduler records the issue time of each entry's last column command. A
 read-modify-write or scrub entry records the time of its merge read and
 later the time of its write. A written entry retires only after its issue
-time plus the CRC window has passed, not before the ``SCD_SCH_RETAIN`` time,
-never while a pending forward reads its line and never while
-``err_freeze`` is high. A scrub whose merge read completes clean is never
+time plus the larger of the parity and CRC windows has passed, not before
+the ``SCD_SCH_RETAIN`` time, never while a pending forward reads its line
+and never while ``err_freeze`` is high. A scrub whose merge read completes clean is never
 written and retires with its read data, also under ``err_freeze``, because
 it holds nothing to replay. A write's column command waits until every older
 read of its line has been forwarded or has delivered its data. An issue

@@ -130,6 +130,7 @@ module scd_sched_order_rules #(
   wire [3:0] retry_cfg = cfg_err[`SCD_ERR_RD_RETRY];
   wire [3:0] retry_max = (retry_cfg == 4'd0) ? 4'd1 : retry_cfg;
   wire [WAIT_W-1:0] age_limit = WAIT_W'(cfg_sched[`SCD_SCH_AGE_CAP]) + WAIT_W'(SLACK);
+  wire [TW-1:0] par_window = TW'(cfg_err[`SCD_ERR_PAR_WIN]);
   wire [TW-1:0] crc_window = TW'(cfg_err[`SCD_ERR_CRC_WIN]);
   wire [TW-1:0] retain = TW'(cfg_sched[`SCD_SCH_RETAIN]);
   wire ecc_on = cfg_feat[`SCD_FEAT_ECC];
@@ -323,6 +324,20 @@ module scd_sched_order_rules #(
     end
   end
 
+  // A parity replay writes again every write of the parity window, so a
+  // written entry is kept for the larger window (interface specification,
+  // section 6.5). The scheduler takes a new window one clock after it is
+  // set, so the smaller of the last two is the bound.
+  wire  [TW-1:0] replay_window = (par_window > crc_window) ? par_window : crc_window;
+  logic [TW-1:0] replay_window_d1;
+  wire  [TW-1:0] retain_window = (replay_window_d1 < replay_window) ? replay_window_d1 :
+      replay_window;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) replay_window_d1 <= '0;
+    else replay_window_d1 <= replay_window;
+  end
+
   always_comb begin
     retire_ok = '0;
     held_for  = '0;
@@ -335,7 +350,7 @@ module scd_sched_order_rules #(
             wr_written[e] &&
             (wr_issued[e] || wr_on_slot[e]) &&
             ((!wr_on_slot[e] && (wr_issue_age[e] > AGE_W'(HALF))) ||
-             ((held_for >= crc_window) && (held_for >= retain)))));
+             ((held_for >= retain_window) && (held_for >= retain)))));
     end
   end
 

@@ -106,7 +106,7 @@ module scd_sched #(
     input  wire [   `SCD_TIME_W-1:0] err_now,
     input  wire                      err_freeze,
     input  wire                      err_rd_hold,
-    /* verilator lint_off UNUSEDSIGNAL */  // the data path holds reads for the parity window
+    /* verilator lint_off UNUSEDSIGNAL */  // upper bits reserved
     input  wire [`SCD_CFG_ERR_W-1:0] cfg_err,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                      rb_valid,
@@ -139,8 +139,10 @@ module scd_sched #(
   wire [    PAGE_W-1:0] cfg_page_timeout = cfg_sched[`SCD_SCH_PAGE_TO];
   wire [           7:0] cfg_fwd_wait = cfg_sched[`SCD_SCH_FWD_WAIT];
   wire [           7:0] cfg_retain = cfg_sched[`SCD_SCH_RETAIN];
+  wire [           7:0] cfg_par_window = cfg_err[`SCD_ERR_PAR_WIN];
   wire [           7:0] cfg_crc_window = cfg_err[`SCD_ERR_CRC_WIN];
   wire [   RETRY_W-1:0] cfg_retry = cfg_err[`SCD_ERR_RD_RETRY];
+  reg  [           7:0] replay_window_reg;
 
   // ==========================================================================
   // Queue results
@@ -254,6 +256,16 @@ module scd_sched #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
+  // Write retention window
+  // ==========================================================================
+  // A parity replay writes again every write of the parity window, so a
+  // written entry is kept for the larger of the two windows.
+  always @(posedge clk) begin
+    if (!rst_n) replay_window_reg <= 8'd0;
+    else replay_window_reg <= (cfg_par_window > cfg_crc_window) ? cfg_par_window : cfg_crc_window;
+  end
+
+  // ==========================================================================
   // Queues, summaries, failed reads and queue state
   // ==========================================================================
   scd_sched_queues #(
@@ -273,7 +285,7 @@ module scd_sched #(
       .age_cap           (cfg_age_cap),
       .weight            (cfg_weight),
       .retain            (cfg_retain),
-      .crc_window        (cfg_crc_window),
+      .replay_window     (replay_window_reg),
       .retry_limit       (cfg_retry),
       .ecc_enable        (cfg_feat[`SCD_FEAT_ECC]),
       .s_ins_valid       (s_ins_valid),

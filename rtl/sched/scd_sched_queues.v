@@ -22,7 +22,7 @@ module scd_sched_queues #(
     input wire [                            15:0] age_cap,
     input wire [`SCD_PORTS*`SCD_ARB_WEIGHT_W-1:0] weight,
     input wire [                             7:0] retain,
-    input wire [                             7:0] crc_window,
+    input wire [                             7:0] replay_window,
     input wire [                     RETRY_W-1:0] retry_limit,
     input wire                                    ecc_enable,
 
@@ -426,7 +426,7 @@ module scd_sched_queues #(
       .now              (err_now),
       .issue_time       (issue_time),
       .retain           (retain),
-      .crc_window       (crc_window),
+      .replay_window    (replay_window),
       .freeze           (err_freeze),
       .rb_rd_valid      (rb_valid),
       .rb_rd_all        (rb_rd_all),

@@ -82,7 +82,7 @@ module scd_sched_wrq #(
     input  wire [`SCD_TIME_W-1:0] now,
     input  wire [`SCD_TIME_W-1:0] issue_time,
     input  wire [            7:0] retain,
-    input  wire [            7:0] crc_window,
+    input  wire [            7:0] replay_window,
     input  wire                   freeze,
     input  wire                   rb_rd_valid,
     input  wire                   rb_rd_all,
@@ -281,7 +281,7 @@ module scd_sched_wrq #(
       wire flush_drop = flush & ((state_reg == ST_RMW) |
           (((state_reg == ST_PEND) | done_state[gi]) & (pin_reg == {PIN_W{1'b0}})));
       wire flush_fail = flush & (state_reg == ST_MERGE) & ~failed_reg & ~merge;
-      wire window_done = (elapsed > {{(`SCD_TIME_W - 8) {1'b0}}, crc_window}) &
+      wire window_done = (elapsed > {{(`SCD_TIME_W - 8) {1'b0}}, replay_window}) &
           (elapsed >= {{(`SCD_TIME_W - 8) {1'b0}}, retain});
 
       wire [BANK_W-1:0] hit_bank = alloc ? ins_bank : bank;

@@ -1072,7 +1072,7 @@ module sched_env #(
   task automatic set_cfg(input int wr_high, input int wr_low, input int age_cap, input int page_to,
                          input int fwd_wait, input int retain);
     cfg_sched = make_cfg(wr_high, wr_low, age_cap, page_to, fwd_wait, retain);
-    retain_clocks = (retain > crc_window) ? retain : crc_window + 1;
+    retain_clocks = replay_retain(retain, par_window, crc_window);
   endtask
 
   task automatic set_err(input int par_window_in, input int crc_win, input int retry);
@@ -1083,9 +1083,16 @@ module sched_env #(
     crc_window = crc_win;
     par_window = par_window_in;
     retry_limit = retry;
-    retain_clocks = (cfg_sched[`SCD_SCH_RETAIN] > crc_win) ? cfg_sched[`SCD_SCH_RETAIN] :
-        crc_win + 1;
+    retain_clocks = replay_retain(cfg_sched[`SCD_SCH_RETAIN], par_window_in, crc_win);
   endtask
+
+  // A written entry stays until the larger replay window has passed since
+  // its issue and at least RETAIN clocks.
+  function automatic int replay_retain(input int retain, input int par_win, input int crc_win);
+    int window;
+    window = (par_win > crc_win) ? par_win : crc_win;
+    return (retain > window) ? retain : window + 1;
+  endfunction
 
   // ==========================================================================
   // Error recovery reference
@@ -2090,6 +2097,37 @@ module sched_env #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Write retention for the parity window
+  // ---------------------------------------------------------------------------
+  // A parity replay writes again every write of the parity window, so a
+  // written entry stays queued for the larger of the two windows. Each
+  // write is a few clocks past a short CRC window when the freeze rises,
+  // and still inside the parity window of 11.
+  task automatic run_parity_retention();
+    set_cfg(8, 2, 256, 2000, 8, 0);
+    reject_pct = 0;
+    for (int crc = 1; crc <= 4; crc++) begin
+      automatic int id = reqs.size();
+      automatic string what = $sformatf("parity retention, CRC window %0d", crc);
+      int t0;
+      set_err(11, crc, 8);
+      stim_q.push_back(make_stim(1, 1, 0, 1, 86 + crc, 3));
+      wait_write(what, id);
+      wait_clocks(crc + 2);
+      t0 = err_now;
+      freeze_on();
+      rollback(0, 0, 0, 0, 1, t0 - 11);
+      freeze_off();
+      drain(what, 1000);
+      if (reqs[id].n_wr_rb != 1 || reqs[id].n_wr != 1)
+        fail($sformatf("%s: write placed %0d clocks before the freeze was not written again",
+                       what, (t0 - reqs[id].wr_time) & ((1 << `SCD_TIME_W) - 1)));
+    end
+    set_err(0, 0, 8);
+    reject_pct = 10;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Update hold
   // ---------------------------------------------------------------------------
   // The bank unit refuses every candidate for longer than the age slack of
@@ -2396,6 +2434,7 @@ module sched_env #(
     if (DIRECTED) run_directed();
     if (DIRECTED && RD_ENTRIES >= 32 && WR_ENTRIES >= 32) run_late_order();
     if (DIRECTED) run_recovery();
+    if (DIRECTED) run_parity_retention();
     if (DIRECTED) run_update_hold();
     if (DIRECTED) test_fwd_wait();
     if (DIRECTED) test_auto_precharge();
