@@ -1072,7 +1072,7 @@ module sched_env #(
   task automatic set_cfg(input int wr_high, input int wr_low, input int age_cap, input int page_to,
                          input int fwd_wait, input int retain);
     cfg_sched = make_cfg(wr_high, wr_low, age_cap, page_to, fwd_wait, retain);
-    retain_clocks = (retain > crc_window) ? retain : crc_window + 1;
+    retain_clocks = replay_retain(retain, par_window, crc_window);
   endtask
 
   task automatic set_err(input int par_window_in, input int crc_win, input int retry);
@@ -1083,9 +1083,16 @@ module sched_env #(
     crc_window = crc_win;
     par_window = par_window_in;
     retry_limit = retry;
-    retain_clocks = (cfg_sched[`SCD_SCH_RETAIN] > crc_win) ? cfg_sched[`SCD_SCH_RETAIN] :
-        crc_win + 1;
+    retain_clocks = replay_retain(cfg_sched[`SCD_SCH_RETAIN], par_window_in, crc_win);
   endtask
+
+  // A written entry stays until the larger replay window has passed since
+  // its issue and at least RETAIN clocks.
+  function automatic int replay_retain(input int retain, input int par_win, input int crc_win);
+    int window;
+    window = (par_win > crc_win) ? par_win : crc_win;
+    return (retain > window) ? retain : window + 1;
+  endfunction
 
   // ==========================================================================
   // Error recovery reference
@@ -2003,6 +2010,124 @@ module sched_env #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Late hits and late misses of one bank
+  // ---------------------------------------------------------------------------
+  // Requests of one bank wait under a freeze until every one is late, and
+  // are then let go together. Late requests of one bank and direction are
+  // served oldest first, so each late miss waits for the late hits older
+  // than it, and those hits share one activate of their row.
+  int late_acts[$];
+
+  task automatic late_order_check(input string what, input int base, input int count,
+                                  input int bank, input int expected_acts[$]);
+    int start;
+    int order[$];
+    late_acts = {};
+    start = cyc;
+    freeze_off();
+    while ((reqs[base+count-1].first_cas_cyc < 0 || order.size() < count) && cyc - start < 4000)
+    begin
+      @(posedge clk);
+      if (m_act_valid && act_accept && act_bank_now == bank) late_acts.push_back(int'(m_act_row));
+      order = {};
+      for (int i = base; i < base + count; i++) if (reqs[i].first_cas_cyc >= 0) order.push_back(i);
+    end
+    drain(what, 4000);
+    order.sort() with (reqs[item].first_cas_cyc);
+    $display("[%s] %s: rows activated %p, served in %0d clocks", NAME, what, late_acts, cyc - start);
+    if (late_acts != expected_acts)
+      fail($sformatf("%s: rows activated %p, expected %p", what, late_acts, expected_acts));
+    foreach (order[k])
+      if (order[k] != base + k) begin
+        fail($sformatf("%s: request %0d served as number %0d of the bank, not in age order",
+                       what, order[k], k));
+        break;
+      end
+  endtask
+
+  // Case 1: the bank is closed by a refresh before the requests turn late,
+  // so every one of them is late while it is a miss.
+  // Case 2: the age cap drops under traffic, so the misses turn late long
+  // before the older hits, and two misses reserve the bank one after the
+  // other.
+  task automatic run_late_order();
+    int base;
+    int bank;
+    stim_t s;
+    reject_pct = 0;
+    refresh_on = 0;
+
+    for (int write = 0; write < 2; write++) begin
+      automatic string what = write ? "late writes, closed bank" : "late reads, closed bank";
+      set_cfg(8, 2, 64, 2000, 8, 4);
+      bank = bank_of(0, 1, 1);
+      stim_q.push_back(make_stim(write, 0, 1, 1, 80, 0));
+      drain({what, " setup"}, 400);
+      freeze_on();
+      base = reqs.size();
+      for (int n = 0; n < 25; n++) begin
+        s = make_stim(write, 0, 1, 1, (n == 12) ? 81 : 80, 1 + n);
+        s.port = (n == 12) ? 0 : 1 + n % 3;
+        stim_q.push_back(s);
+      end
+      while (stim_q.size() > 0 || s_ins_valid) @(posedge clk);
+      refresh_rank_now = 0;
+      wait_clocks(64 + 40);
+      late_order_check(what, base, 25, bank, {80, 81, 80});
+    end
+
+    set_cfg(8, 2, 400, 2000, 8, 4);
+    bank = bank_of(0, 2, 1);
+    stim_q.push_back(make_stim(0, 0, 2, 1, 82, 0));
+    drain("late reads, falling age cap setup", 400);
+    freeze_on();
+    base = reqs.size();
+    for (int n = 0; n < 6; n++) stim_q.push_back(make_stim(0, 0, 2, 1, 82, 1 + n));
+    while (stim_q.size() > 0 || s_ins_valid) @(posedge clk);
+    set_cfg(8, 2, 20, 2000, 8, 4);
+    wait_clocks(2);
+    stim_q.push_back(make_stim(0, 0, 2, 1, 83, 0));
+    for (int n = 0; n < 4; n++) stim_q.push_back(make_stim(0, 0, 2, 1, 82, 7 + n));
+    stim_q.push_back(make_stim(0, 0, 2, 1, 84, 0));
+    for (int n = 0; n < 4; n++) stim_q.push_back(make_stim(0, 0, 2, 1, 82, 11 + n));
+    while (stim_q.size() > 0 || s_ins_valid) @(posedge clk);
+    wait_clocks(400 + 20);
+    late_order_check("late reads, falling age cap", base, 16, bank, {83, 82, 84, 82});
+    reject_pct = 10;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Write retention for the parity window
+  // ---------------------------------------------------------------------------
+  // A parity replay writes again every write of the parity window, so a
+  // written entry stays queued for the larger of the two windows. Each
+  // write is a few clocks past a short CRC window when the freeze rises,
+  // and still inside the parity window of 11.
+  task automatic run_parity_retention();
+    set_cfg(8, 2, 256, 2000, 8, 0);
+    reject_pct = 0;
+    for (int crc = 1; crc <= 4; crc++) begin
+      automatic int id = reqs.size();
+      automatic string what = $sformatf("parity retention, CRC window %0d", crc);
+      int t0;
+      set_err(11, crc, 8);
+      stim_q.push_back(make_stim(1, 1, 0, 1, 86 + crc, 3));
+      wait_write(what, id);
+      wait_clocks(crc + 2);
+      t0 = err_now;
+      freeze_on();
+      rollback(0, 0, 0, 0, 1, t0 - 11);
+      freeze_off();
+      drain(what, 1000);
+      if (reqs[id].n_wr_rb != 1 || reqs[id].n_wr != 1)
+        fail($sformatf("%s: write placed %0d clocks before the freeze was not written again",
+                       what, (t0 - reqs[id].wr_time) & ((1 << `SCD_TIME_W) - 1)));
+    end
+    set_err(0, 0, 8);
+    reject_pct = 10;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Update hold
   // ---------------------------------------------------------------------------
   // The bank unit refuses every candidate for longer than the age slack of
@@ -2307,7 +2432,9 @@ module sched_env #(
     wait_clocks(5);
 
     if (DIRECTED) run_directed();
+    if (DIRECTED && RD_ENTRIES >= 32 && WR_ENTRIES >= 32) run_late_order();
     if (DIRECTED) run_recovery();
+    if (DIRECTED) run_parity_retention();
     if (DIRECTED) run_update_hold();
     if (DIRECTED) test_fwd_wait();
     if (DIRECTED) test_auto_precharge();
