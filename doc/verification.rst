@@ -1042,9 +1042,10 @@ forward pick       A forward is offered for a read that is not live or
                    already served.
 completion         ``rd_done_valid`` or ``rmw_done_valid`` names an entry
                    with no read or merge read outstanding.
-retirement         A write entry retires unwritten, before CRC_WIN and
-                   SCH1.RETAIN clocks have passed since its issue time,
-                   under the freeze, while a forward names it, or while a
+retirement         A write entry retires unwritten, before the larger of
+                   CRC_WIN and PAR_WIN and SCH1.RETAIN clocks have passed
+                   since its issue time, under the freeze, while a
+                   forward names it, or while a
                    read inserted behind it still waits to forward from it
                    (it is the youngest write of the read's line, and full,
                    a scrub or ECC is on). A scrub that completed clean may
@@ -1194,7 +1195,8 @@ The order task is bounded at 14 clocks, and ``full_order`` and
 retention of a written entry. A write is placed in clock 9 at the earliest
 (``full_cover`` shows the first forward in clock 7 and the first write in
 clock 9) and is on the slot bus in clock 10, which is its issue time. It
-retires once more than CRC_WIN and at least RETAIN clocks have passed, so
+retires once more than CRC_WIN (the larger window in these tasks) and at
+least RETAIN clocks have passed, so
 in clock 13 with a CRC window of 1 and no retention, and in clock 14 with 2
 and 3. The assertions are sampled at the clock edge, so an event in clock
 ``c`` is judged at step ``c+1``, and a depth of 14 judges the first
@@ -1394,7 +1396,7 @@ The earliest rollback comes 2 clocks (CRC) or 6 clocks (parity) after the
 first write could be on the slot bus, because a parity recovery waits for
 PAR_PW and places PREA, MR5 and the second PREA with tRP and tMOD between
 them. A written-again write then needs its activate and column command,
-and the queues empty only CRC_WIN clocks after its issue. The replay task is
+and the queues empty only CRC_WIN clocks (the larger window there) after its issue. The replay task is
 bounded at 22 clocks. It covers both kinds of rollback and the
 written-again write after a CRC replay (clock 17) and after a parity replay
 (clock 21). The first settled point after a
