@@ -1045,10 +1045,10 @@ completion         ``rd_done_valid`` or ``rmw_done_valid`` names an entry
 retirement         A write entry retires unwritten, before the larger of
                    CRC_WIN and PAR_WIN and SCH1.RETAIN clocks have passed
                    since its issue time, under the freeze, while a
-                   forward names it, or while a
-                   read inserted behind it still waits to forward from it
-                   (it is the youngest write of the read's line, and full,
-                   a scrub or ECC is on). A scrub that completed clean may
+                   forward names it, or while a read inserted behind it
+                   still waits to forward from it (it is the youngest
+                   write of the read's line, and full, a scrub or ECC is
+                   on). A scrub that completed clean may
                    retire at once.
 failure report     ``rd_fail_valid`` names an entry that has not failed, or
                    names it a second time.
