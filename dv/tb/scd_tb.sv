@@ -415,6 +415,7 @@ module scd_tb #(
 `include "scd_tb_tests_rules.svh"
 `include "scd_tb_tests_ports.svh"
 `include "scd_tb_tests_close.svh"
+`include "scd_tb_tests_sched.svh"
 
   initial begin
     string name;
