@@ -39,6 +39,22 @@ First release of Scolecite-DMC, a DDR4-3200 memory controller for one
 - An alert during a halt flush or restart is counted but starts no part of
   the recovery.
 - The RTL is formatted with Verible throughout.
+- The next ACT of a bank waits the larger of tRC and tRAS + tRP, so an
+  auto-precharge early in a long tRAS keeps tRP; tCCD_S holds between a
+  read and a write of one rank; an MRS after a PDA MRS also waits tMRD.
+- An apply restarts every raised timing minimum from the load, so a raise
+  of any size is met against the commands before it.
+- A late row miss no longer makes its bank thrash: late hits older than
+  every late miss of their bank keep the row, and the bank is then
+  precharged for the miss.
+- Written entries stay in the write queue for the larger of the parity and
+  CRC windows, so a parity replay writes every write of its window again.
+- The recovery marks of the parity window end at T0 - PAR_WIN; the history
+  log includes the commands placed in T0; a replay series ends CRC_WIN + 1
+  clocks after the rollback.
+- Drift holds its RDOFS copies at 0 while training is not done, and a
+  training start with no rank or no step enabled clears RDOFS and PROBE
+  like any other run.
 
 ### Features
 
