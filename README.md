@@ -268,16 +268,18 @@ given beside it.
 | scd_arb_map | 19,258 | 2,095.2 | 22.2 % | +34.4 / +559.9 | +71.4 | +66.1 / +36.4 | 0 | `make pnr PNR_TOP=scd_arb_map` |
 | scd_regs | 18,288 | 2,370.0 | 42.3 % | +486.6 / +836.1 | +486.6 | +42.3 / +35.9 | 0 | `make pnr PNR_TOP=scd_regs` |
 | scd_dfi (15 RAM macros, 1,532.2 um2) | 25,861 | 3,799.5 | 43.0 % | +439.1 / +1,075.1 | +439.1 | +36.9 / +28.3 | 0 | `make pnr PNR_TOP=scd_dfi` |
-| scd_bank, reduced (`RANKS 1 BANKS_PER_GROUP 2`) | 27,273 | 3,368.2 | 40.1 % | +18.1 / +542.9 | +67.1 | +61.5 / +44.7 | 0 | `make pnr PNR_TOP=scd_bank PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2"` |
+| scd_bank, reduced (`RANKS 1 BANKS_PER_GROUP 2`) | 37,742 | 4,438.3 | 39.4 % | +17.7 / +536.5 | +60.4 | +74.0 / +41.9 | 0 | `make pnr PNR_TOP=scd_bank PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2"` |
 | scd_err, reduced (`RANKS 1`) | 36,744 | 4,811.1 | 38.7 % | +230.5 / +694.3 | +230.5 | +78.4 / +41.1 | 0 | `make pnr PNR_TOP=scd_err PNR_PARAMS="RANKS 1"` |
 
 The first run of `scd_bank` on this port model failed setup at the slow
 corner by 105.1 ps, on the path from the read record input `rd_tag_one`
 to `act_accept`. The bank unit now registers the record hold, and the data
 path raises its record flags one record earlier, which costs one of the 32
-read tag records at the end of a long read round trip. The worst path of
-the second run is the feed-through from the maintenance bank group input
-(`mnt_bg`) to `act_accept`. The units below have no layout with this port model and this RTL.
+read tag records at the end of a long read round trip. The bank unit of
+this release, with the ACT-to-ACT delay of max(tRC, tRAS + tRP) and the
+timer restart after a timing load, has 10,469 more cells than that second
+run, and its worst path is the feed-through from the maintenance bank
+input (`mnt_ba`) to `act_accept`. The units below have no layout with this port model and this RTL.
 Their earlier runs took the port delays at the clock port and are listed
 in `doc/implementation.rst`, section 8; the whole design is not laid out.
 
