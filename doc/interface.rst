@@ -565,7 +565,11 @@ to be opened again. Younger late hits of the open row can take at most
 three column commands ahead of the miss for each activate of the bank,
 and requests that are not late take none. The read and write queues keep
 separate age orders, so a late miss of a merge read counts as older than
-every read, and a late read miss as older than every merge read.
+every read, and a late read miss as older than every merge read. Once the
+three column commands have been placed, the next activate of the bank goes
+to a late miss of the queue that did not place the last of them, if one
+waits. Late reads and late merge reads of one bank therefore take the bank
+in turn.
 
 6.5 Issue Time and Write Retention
 ----------------------------------

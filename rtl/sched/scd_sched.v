@@ -223,6 +223,7 @@ module scd_sched #(
   wire [     BANKS-1:0] act_bank_ok;
   wire [     BANKS-1:0] pre_entry_ok;
   wire [     BANKS-1:0] reserve_spent;
+  wire [     BANKS-1:0] last_read_reg;
 
   // bus direction and enables for the queues
   wire                  write_mode_reg;
@@ -316,6 +317,7 @@ module scd_sched #(
       .act_bank_ok       (act_bank_ok),
       .pre_entry_ok      (pre_entry_ok),
       .reserve_spent     (reserve_spent),
+      .last_read_reg     (last_read_reg),
       .write_mode        (write_mode_reg),
       .merge_hold        (merge_hold_reg),
       .read_enable       (read_enable),
@@ -538,6 +540,7 @@ module scd_sched #(
       .act_bank_ok       (act_bank_ok),
       .pre_entry_ok      (pre_entry_ok),
       .reserve_spent     (reserve_spent),
+      .last_read_reg     (last_read_reg),
       .write_mode_reg    (write_mode_reg),
       .merge_hold_reg    (merge_hold_reg),
       .read_enable       (read_enable),

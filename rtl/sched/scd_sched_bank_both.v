@@ -24,6 +24,8 @@ module scd_sched_bank_both #(
     input wire [BANKS-1:0] wq_bank_late_hit,
     input wire [BANKS-1:0] wq_bank_early_hit,
     input wire [BANKS-1:0] act_bank_ok,
+    input wire [BANKS-1:0] reserve_spent,
+    input wire [BANKS-1:0] last_read,
 
     // merged summaries
     output wire [BANKS-1:0] hit_any,
@@ -40,6 +42,8 @@ module scd_sched_bank_both #(
 
   reg  [BANKS-1:0] rq_miss_reg;
   reg  [BANKS-1:0] wq_miss_reg;
+  reg  [BANKS-1:0] rq_yield_reg;
+  reg  [BANKS-1:0] wq_yield_reg;
 
   wire [BANKS-1:0] hit_two = rq_bank_hit2 | wq_bank_hit2 | (rq_bank_hit & wq_bank_hit);
   wire [BANKS-1:0] late_miss_any = (rq_bank_late_miss & {BANKS{~write_mode}}) | wq_bank_late_miss;
@@ -74,10 +78,27 @@ module scd_sched_bank_both #(
     end
   end
 
+  // A spent bank gives its activate to a late miss of the queue that did
+  // not take its last column command. Each queue counts the late misses of
+  // the other as older, so without this turn a stream of late reads would
+  // reopen its own row after every third read and hold off a late merge
+  // read of another row for as long as the stream lasts.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_yield_reg <= {BANKS{1'b0}};
+      wq_yield_reg <= {BANKS{1'b0}};
+    end else begin
+      rq_yield_reg <= reserve_spent & last_read & wq_late_miss_reg;
+      wq_yield_reg <= reserve_spent & ~last_read & rq_late_miss_reg;
+    end
+  end
+
   // A queue off the bus direction opens rows only in banks where the bus
   // direction had no pending miss in the previous clock, so that its row
-  // cannot hold a bank the bus direction needs.
-  assign rq_act_bank_ok = act_bank_ok & ~(wq_miss_reg &{BANKS{write_mode}});
-  assign wq_act_bank_ok = act_bank_ok & ~(rq_miss_reg &{BANKS{~write_mode}});
+  // cannot hold a bank the bus direction needs. Merge reads are opened
+  // past pending reads in a bank that the read queue yields.
+  assign rq_act_bank_ok = act_bank_ok & ~(wq_miss_reg &{BANKS{write_mode}}) & ~rq_yield_reg;
+  assign wq_act_bank_ok = act_bank_ok & ~(rq_miss_reg & {BANKS{~write_mode}} & ~rq_yield_reg) &
+      ~wq_yield_reg;
 
 endmodule

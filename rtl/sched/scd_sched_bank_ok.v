@@ -36,6 +36,7 @@ module scd_sched_bank_ok #(
 
     // candidates on show
     input wire              cas_valid,
+    input wire              cas_queue,
     input wire [BANK_W-1:0] cas_bank,
     input wire [ BANKS-1:0] cas_ap_bank,
     input wire              cas_fire,
@@ -53,6 +54,7 @@ module scd_sched_bank_ok #(
     output wire [BANKS-1:0] act_bank_ok,
     output wire [BANKS-1:0] pre_bank_base,
     output wire [BANKS-1:0] reserve_spent,
+    output reg  [BANKS-1:0] last_read_reg,
     output wire [BANKS-1:0] reserve_expired,
     output wire [BANKS-1:0] page_expired
 );
@@ -185,6 +187,12 @@ module scd_sched_bank_ok #(
   localparam [RESERVE_W-1:0] RESERVE_LIMIT = 2'd3;
 
   reg [BANKS*RESERVE_W-1:0] reserve_count_reg;
+
+  // queue of the last column command
+  always @(posedge clk) begin
+    if (!rst_n) last_read_reg <= {BANKS{1'b0}};
+    else if (cas_fire) last_read_reg[cas_bank] <= ~cas_queue;
+  end
 
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_reserve

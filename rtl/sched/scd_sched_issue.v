@@ -153,6 +153,7 @@ module scd_sched_issue #(
     output wire [BANKS-1:0] act_bank_ok,
     output wire [BANKS-1:0] pre_entry_ok,
     output wire [BANKS-1:0] reserve_spent,
+    output wire [BANKS-1:0] last_read_reg,
 
     // bus direction and enables for the queues
     output wire write_mode_reg,
@@ -288,6 +289,7 @@ module scd_sched_issue #(
       .early_hit      (early_hit_reg),
       .cas_refused    (cas_refused),
       .cas_valid      (cas_valid_reg),
+      .cas_queue      (cas_queue_reg),
       .cas_bank       (cas_bank_reg),
       .cas_ap_bank    (cas_ap_bank_reg),
       .cas_fire       (cas_fire),
@@ -303,6 +305,7 @@ module scd_sched_issue #(
       .act_bank_ok    (act_bank_ok),
       .pre_bank_base  (pre_bank_base),
       .reserve_spent  (reserve_spent),
+      .last_read_reg  (last_read_reg),
       .reserve_expired(reserve_expired),
       .page_expired   (page_expired)
   );

@@ -57,6 +57,7 @@ module scd_sched_queues #(
     input wire [           BANKS-1:0] act_bank_ok,
     input wire [           BANKS-1:0] pre_entry_ok,
     input wire [           BANKS-1:0] reserve_spent,
+    input wire [           BANKS-1:0] last_read_reg,
 
     // bus direction and enables
     input wire write_mode,
@@ -515,6 +516,8 @@ module scd_sched_queues #(
       .wq_bank_late_hit (wq_bank_late_hit),
       .wq_bank_early_hit(wq_bank_early_hit),
       .act_bank_ok      (act_bank_ok),
+      .reserve_spent    (reserve_spent),
+      .last_read        (last_read_reg),
       .hit_any          (hit_any),
       .miss_any         (miss_any),
       .late_hit_any     (late_hit_any),

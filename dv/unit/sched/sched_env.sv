@@ -2097,6 +2097,92 @@ module sched_env #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Late reads and a late merge read of one bank
+  // ---------------------------------------------------------------------------
+  // Reads of row 90 and one partial write of row 91 wait under a freeze in
+  // a bank closed by a refresh until all are late. More reads of row 90
+  // follow the release, so late reads of the row wait throughout. The merge
+  // read is served within one service time for itself and for each older
+  // request, counted from the release because the freeze is not counted,
+  // and row 90 is opened at most once while the merge read is late.
+  task automatic late_merge_check(input bit merge_first);
+    automatic string what = merge_first ? "late merge read older than the reads" :
+                                          "late merge read younger than the reads";
+    localparam int HELD = 41;
+    localparam int OLDER_READS = 20;
+    int bank;
+    int base;
+    int merge_id;
+    int older;
+    int start;
+    int wait_cyc;
+    int bound;
+    int row_acts;
+    int rows[$];
+    stim_t s;
+
+    set_cfg(8, 2, 64, 2000, 8, 4);
+    bank = bank_of(0, 3, 1);
+    stim_q.push_back(make_stim(0, 0, 3, 1, 90, 0));
+    drain({what, " setup"}, 400);
+
+    freeze_on();
+    base = reqs.size();
+    older = merge_first ? 0 : OLDER_READS;
+    merge_id = base + older;
+    for (int n = 0; n < HELD; n++) begin
+      if (n == older) begin
+        s = make_stim(1, 0, 3, 1, 91, 0);
+        s.full = 0;
+        s.mask = 8'h0f;
+      end else begin
+        s = make_stim(0, 0, 3, 1, 90, 1 + n);
+        s.port = 1 + n % 3;
+      end
+      stim_q.push_back(s);
+    end
+    while (stim_q.size() > 0 || s_ins_valid) @(posedge clk);
+    refresh_rank_now = 0;
+    wait_clocks(64 + 40);
+
+    for (int n = 0; n < 200; n++) begin
+      s = make_stim(0, 0, 3, 1, 90, 1 + n % 100);
+      s.port = 1 + n % 3;
+      stim_q.push_back(s);
+    end
+    start = cyc;
+    freeze_off();
+    row_acts = 0;
+    while (reqs[merge_id].first_cas_cyc < 0 && cyc - start < 4000) begin
+      @(posedge clk);
+      if (m_act_valid && act_accept && act_bank_now == bank) begin
+        rows.push_back(int'(m_act_row));
+        if (int'(m_act_row) == 90) row_acts++;
+      end
+    end
+    drain(what, 8000);
+
+    wait_cyc = reqs[merge_id].first_cas_cyc - start;
+    bound = (older + 1) * T_SERVICE;
+    $display("[%s] %s: merge read served %0d clocks after the release (bound %0d), rows activated %p",
+             NAME, what, wait_cyc, bound, rows);
+    if (wait_cyc > bound)
+      fail($sformatf("%s: merge read %0d waited %0d clocks after the release, bound %0d", what,
+                     merge_id, wait_cyc, bound));
+    if (row_acts > 1)
+      fail($sformatf("%s: row 90 activated %0d times while the merge read was late", what,
+                     row_acts));
+  endtask
+
+  task automatic run_late_merge();
+    reject_pct = 0;
+    refresh_on = 0;
+    late_merge_check(1);
+    late_merge_check(0);
+    reject_pct = 10;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Write retention for the parity window
   // ---------------------------------------------------------------------------
   // A parity replay writes again every write of the parity window, so a
@@ -2433,6 +2519,7 @@ module sched_env #(
 
     if (DIRECTED) run_directed();
     if (DIRECTED && RD_ENTRIES >= 32 && WR_ENTRIES >= 32) run_late_order();
+    if (DIRECTED && RD_ENTRIES >= 32 && WR_ENTRIES >= 32) run_late_merge();
     if (DIRECTED) run_recovery();
     if (DIRECTED) run_parity_retention();
     if (DIRECTED) run_update_hold();
