@@ -142,6 +142,7 @@ package scd_tb_ddr4_pkg;
     longint    last_wr_end_bg[2][4];
     longint    last_rd_cmd;
     longint    last_wr_cmd;
+    longint    last_wr_stop;
     int        last_rd_rank;
     int        last_wr_rank;
 
@@ -264,6 +265,7 @@ package scd_tb_ddr4_pkg;
       odt_reset();
       last_rd_cmd  = NEVER;
       last_wr_cmd  = NEVER;
+      last_wr_stop = NEVER;
       last_rd_rank = 0;
       last_wr_rank = 0;
     endfunction
@@ -829,6 +831,41 @@ package scd_tb_ddr4_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Write recovery and write-to-read
+    // ------------------------------------------------------------------------
+    // With write CRC and DM both on, JESD79-4 gives tWR_CRC_DM, tWTR_S_CRC_DM
+    // and tWTR_L_CRC_DM in place of the plain values. The model holds the
+    // TIM12 fields at their reset values, and a test that writes TIM12 sets
+    // them here as well.
+    int twr_crc_dm    = 30;
+    int twtr_s_crc_dm = 10;
+    int twtr_l_crc_dm = 18;
+
+    function bit crc_dm();
+      return burst_beats() == 10 && cfg.dm;
+    endfunction
+
+    function int twr_in_force();
+      return crc_dm() ? twr_crc_dm : cfg.twr;
+    endfunction
+
+    function int twtr_s_in_force();
+      return crc_dm() ? twtr_s_crc_dm : cfg.twtr_s;
+    endfunction
+
+    function int twtr_l_in_force();
+      return crc_dm() ? twtr_l_crc_dm : cfg.twtr_l;
+    endfunction
+
+    function string twr_name();
+      return crc_dm() ? "tWR_CRC_DM" : "tWR";
+    endfunction
+
+    function string twtr_name(bit long_form);
+      return {long_form ? "tWTR_L" : "tWTR_S", crc_dm() ? "_CRC_DM" : ""};
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Auto-precharge
     // ------------------------------------------------------------------------
     // JESD79-4, Read and Write with Auto-Precharge: the internal precharge of
@@ -854,7 +891,7 @@ package scd_tb_ddr4_pkg;
 
     function longint ap_point(int r, int b);
       longint p;
-      p = ap_base_t[r][b] + (ap_write[r][b] ? cfg.twr : cfg.trtp);
+      p = ap_base_t[r][b] + (ap_write[r][b] ? twr_in_force() : cfg.trtp);
       if (p < act_t[r][b] + cfg.tras) p = act_t[r][b] + cfg.tras;
       return p;
     endfunction
@@ -906,16 +943,21 @@ package scd_tb_ddr4_pkg;
       need(r, act_t[r][b] + cfg.trcd - cfg.al, $sformatf("tRCD (bank %0d)", b));
       need(r, last_cas_bg[r][bg] + cfg.tccd_l, $sformatf("tCCD_L (group %0d)", bg));
       need(r, last_cas_rank[r] + cfg.tccd_s, "tCCD_S");
+      // A rank switch after a write counts from the end of its burst on DQ.
       if (!write) begin
-        need(r, last_wr_end_bg[r][bg] + cfg.twtr_l, $sformatf("tWTR_L (group %0d)", bg));
-        need(r, last_wr_end_rank[r] + cfg.twtr_s, "tWTR_S");
+        need(r, last_wr_end_bg[r][bg] + twtr_l_in_force(), $sformatf("%s (group %0d)", twtr_name(1), bg));
+        need(r, last_wr_end_rank[r] + twtr_s_in_force(), twtr_name(0));
         if (last_rd_rank != r) need(r, last_rd_cmd + cfg.tr2r_rank, "TIM10.R2R_RANK");
-        if (last_wr_rank != r) need(r, last_wr_cmd + cfg.tw2r_rank, "TIM11.W2R_RANK");
+        if (last_wr_rank != r) begin
+          need(r, last_wr_cmd + cfg.tw2r_rank, "TIM11.W2R_RANK");
+          need(r, last_wr_stop + cfg.tw2r_rank - cfg.rl(), "TIM11.W2R_RANK from the end of the write burst");
+        end
         last_rd_cmd  = now;
         last_rd_rank = r;
       end else begin
         need(r, last_rd_cmd + cfg.trtw, "TIM10.RTW");
-        if (last_wr_rank != r) need(r, last_wr_cmd + cfg.tw2w_rank, "TIM10.W2W_RANK");
+        if (last_wr_rank != r)
+          need(r, last_wr_stop + cfg.tw2w_rank - cfg.wl(), "TIM10.W2W_RANK from the end of the write burst");
         last_wr_cmd  = now;
         last_wr_rank = r;
       end
@@ -1000,9 +1042,10 @@ package scd_tb_ddr4_pkg;
       w.t_cmd      = now;
       w.drop       = errm.cur_drop;
       wr_pend.push_back(w);
-      wr_end_t[r][b]         = start + 4;
-      last_wr_end_bg[r][bg]  = start + 4;
-      last_wr_end_rank[r]    = start + 4;
+      wr_end_t[r][b]         = start + burst_beats() / 2;
+      last_wr_end_bg[r][bg]  = start + burst_beats() / 2;
+      last_wr_end_rank[r]    = start + burst_beats() / 2;
+      last_wr_stop           = start + burst_beats() / 2;
       if (a[10]) auto_precharge(r, b, 1, start + burst_beats() / 2);
     endfunction
 
@@ -1011,7 +1054,7 @@ package scd_tb_ddr4_pkg;
       if (!open[r][b]) return;
       need(r, act_t[r][b] + cfg.tras, $sformatf("tRAS (bank %0d)", b));
       need(r, rd_t[r][b] + cfg.al + cfg.trtp, $sformatf("tRTP (bank %0d)", b));
-      need(r, wr_end_t[r][b] + cfg.twr, $sformatf("tWR (bank %0d)", b));
+      need(r, wr_end_t[r][b] + twr_in_force(), $sformatf("%s (bank %0d)", twr_name(), b));
       open[r][b]    = 0;
       pre_t[r][b]   = now;
       ap_last[r][b] = 0;
