@@ -419,6 +419,7 @@ module scd_tb #(
 `include "scd_tb_tests_drift_start.svh"
 `include "scd_tb_tests_probe.svh"
 `include "scd_tb_tests_apply.svh"
+`include "scd_tb_tests_wcrc.svh"
 
   initial begin
     string name;
