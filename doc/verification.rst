@@ -1722,7 +1722,7 @@ the new line number and text. ``run.sh ID...`` runs only the named rows.
 7.3 Results
 -----------
 
-The table holds 103 rows, M01 to M109 without M02, M17, M56, M69, M97 and
+The table holds 105 rows, M01 to M111 without M02, M17, M56, M69, M97 and
 M101. M56 left it because it does not build (a zero-width timer in the extra
 generate pass), and M69 and M02 because their lines are gone (M02 mutated
 the completed-burst counter of ``scd_axi_port_wr``, which a queue of
@@ -1813,6 +1813,14 @@ the forward wait (unit interfaces, section 9) with FWD_WAIT 0, 2 and 5. It
 kills M109 at cycle 9,425 in the full instance (write offered 2 clocks
 after a forward was shown, FWD_WAIT 0). Both rows were run with ``run.sh
 M108 M109`` (JOBS=2, 123 CPU-seconds of builds and 6 of runs).
+
+M110 and M111 were written by hand on the late-miss logic of the
+scheduler. M110 sets the read queue's mark of an older late miss of its
+bank without the age order, and ``tb_sched`` kills it at cycle 2,349 (a
+row of older late hits activated again before the late miss). M111 makes
+the wrong queue yield the activate of a spent bank, and the late merge
+read case of ``tb_sched`` kills it at cycle 5,448. Both were run with
+``run.sh M110 M111``.
 
 M101 does not build for the same reason as M56. It was the only candidate
 line of ``scd_bank_timer_array.v``, which therefore has no row. Of the
