@@ -269,7 +269,7 @@ given beside it.
 | scd_regs | 18,288 | 2,370.0 | 42.3 % | +486.6 / +836.1 | +486.6 | +42.3 / +35.9 | 0 | `make pnr PNR_TOP=scd_regs` |
 | scd_dfi (15 RAM macros, 1,532.2 um2) | 25,861 | 3,799.5 | 43.0 % | +439.1 / +1,075.1 | +439.1 | +36.9 / +28.3 | 0 | `make pnr PNR_TOP=scd_dfi` |
 | scd_bank, reduced (`RANKS 1 BANKS_PER_GROUP 2`) | 37,742 | 4,438.3 | 39.4 % | +17.7 / +536.5 | +60.4 | +74.0 / +41.9 | 0 | `make pnr PNR_TOP=scd_bank PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2"` |
-| scd_err, reduced (`RANKS 1`) | 36,744 | 4,811.1 | 38.7 % | +230.5 / +694.3 | +230.5 | +78.4 / +41.1 | 0 | `make pnr PNR_TOP=scd_err PNR_PARAMS="RANKS 1"` |
+| scd_err, reduced (`RANKS 1`) | 36,778 | 4,823.3 | 38.7 % | +307.9 / +690.9 | +439.6 | +70.7 / +41.4 | 0 | `make pnr PNR_TOP=scd_err PNR_PARAMS="RANKS 1"` |
 
 The first run of `scd_bank` on this port model failed setup at the slow
 corner by 105.1 ps, on the path from the read record input `rd_tag_one`
