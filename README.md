@@ -96,7 +96,7 @@ scheduler's reset settings, unless the row says otherwise.
 | Target | Required | Measured | Test |
 |---|---|---|---|
 | Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 92.5 % in a steady-state window with 7 REF issued and 6 due, in both builds | `target_stream` |
-| Random lines, 2:1 read to write, data bus use | at least 55 % | 39.5 to 43.6 % per 20,000-clock window and 41.2 to 42.7 % as the mean of two windows, in both builds over seeds 1 to 5 (`target_random +windows=2`), a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
+| Random lines, 2:1 read to write, data bus use | at least 55 % | 40.1 to 43.9 % per 20,000-clock window and 41.4 to 42.8 % as the mean of two windows, in both builds over seeds 1 to 5 (`target_random +windows=2`), a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
 | Idle page-hit read, first R beat beyond CL | at most 12 clocks | 11.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
 | Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 594 of 594 delays within 2 taps and 54 of 54 devices within one step, in both builds | `train_accuracy` |
 | Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 5.6 % (46.8 % clean, 44.2 % with 11 faults); two ranks: 12.4 % (63.6 % clean, 55.7 % with 14 faults), a miss at the list seed, 5.6 to 12.4 % over seeds 1 to 8 and 22 (see the known issues); no mismatch | `alert_accept_1rank`, `alert_accept_2rank` |
