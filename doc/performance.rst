@@ -107,7 +107,10 @@ which it has none. In the tail of a drain the read queue goes first, so that
 rows for the reads are open when the bus turns. A queue off the bus
 direction opens a row only in a bank where the bus direction had no pending
 miss in the previous clock, so that its row cannot hold a bank that the bus
-direction needs. A late miss reserves its bank only while its direction has
+direction needs. A bank whose reservation is spent is the exception: the
+queue that placed its last column command leaves the next activate to a
+late miss of the other queue of the direction, so late reads and late
+merge reads of one bank take turns. A late miss reserves its bank only while its direction has
 the bus, so a late write miss does not stop younger reads during a read
 run, and a late read miss does not stop younger writes during a drain.
 
