@@ -22,6 +22,21 @@
   longint    sched_cap_from[$];
   int        sched_cap[$];
 
+  // Queue inserts seen in the design, and the insert clock and active
+  // SCH0.AGE_CAP of each request
+  typedef struct {
+    longint     clock;
+    bit         write;
+    int         port;
+    line_addr_t line;
+    int         cap;
+  } sched_insert_t;
+
+  sched_insert_t sched_inserts[$];
+  bit            sched_watching;
+  longint        sched_ins[$];
+  int            sched_ins_cap[$];
+
   // ==========================================================================
   // Common steps
   // ==========================================================================
@@ -59,8 +74,8 @@
   endtask
 
   // A raised cap is taken from the register write and a lowered one from
-  // the end of its apply, so that no request is counted late before the
-  // design can have seen it late.
+  // the end of its apply, so that the age bound holds the larger cap over
+  // the apply.
   task automatic sched_set_cap(input int cap);
     longint written;
     written = env.cycle;
@@ -78,28 +93,76 @@
     return cap;
   endfunction
 
-  // First clock at which a request accepted at clock t has waited the cap
-  // in force
-  function automatic longint sched_late_clock(longint t);
-    longint late;
-    late = FOREVER;
-    foreach (sched_cap[i]) begin
-      longint from, next_from, cand;
-      from      = sched_cap_from[i];
-      next_from = (i + 1 == sched_cap.size()) ? FOREVER : sched_cap_from[i + 1];
-      cand      = t + sched_cap[i];
-      if (cand < from) cand = from;
-      if (cand < next_from && cand < late) late = cand;
-    end
-    return late;
-  endfunction
+  // ==========================================================================
+  // Queue inserts
+  // ==========================================================================
+  // Age order and lateness count from the insert, which follows the grant of
+  // the arbiter and not the AR or AW handshake. An apply stops the grants,
+  // so lines accepted around it are granted in round-robin turns, far from
+  // their acceptance order. The active cap is read in the insert clock.
+  // The queues are empty when an apply loads, so every entry keeps that cap.
+  task automatic sched_watch_inserts();
+    if (sched_watching) return;
+    sched_watching = 1;
+    fork
+      forever begin
+        @(posedge clk);
+        if (u_dut.info_wr_en) begin
+          sched_insert_t s;
+          s.clock = env.cycle;
+          s.write = u_dut.info_wr_write;
+          s.port  = int'(u_dut.info_wr_port);
+          s.line  = u_dut.info_wr_addr;
+          s.cap   = int'(u_dut.cfg_sched[`SCD_SCH_AGE_CAP]);
+          sched_inserts.push_back(s);
+        end
+      end
+    join_none
+  endtask
 
-  // First clock after it turned late at which a raised cap makes the
-  // request young again
-  function automatic longint sched_late_end(longint t, longint late);
-    foreach (sched_cap[i])
-      if (sched_cap_from[i] > late && sched_cap_from[i] - t < sched_cap[i]) return sched_cap_from[i];
-    return FOREVER;
+  // Each insert goes to the oldest request of its port, direction and line
+  // that was accepted by then and has no insert yet
+  function automatic void sched_match_inserts();
+    int waiting[longint][$];
+    int missing;
+    sched_ins.delete();
+    sched_ins_cap.delete();
+    foreach (sched_reqs[i]) begin
+      longint key;
+      sched_ins.push_back(NEVER);
+      sched_ins_cap.push_back(0);
+      key = (longint'(sched_reqs[i].write) << 40) | (longint'(sched_reqs[i].port) << 36) |
+            longint'(sched_reqs[i].addr[39:6]);
+      waiting[key].push_back(i);
+    end
+
+    foreach (sched_inserts[n]) begin
+      sched_insert_t s;
+      longint key;
+      s   = sched_inserts[n];
+      key = (longint'(s.write) << 40) | (longint'(s.port) << 36) | longint'(s.line);
+      if (!waiting.exists(key)) continue;
+      foreach (waiting[key][k]) begin
+        int i;
+        i = waiting[key][k];
+        if (sched_reqs[i].t_issue <= s.clock) begin
+          sched_ins[i]     = s.clock;
+          sched_ins_cap[i] = s.cap;
+          waiting[key].delete(k);
+          break;
+        end
+      end
+    end
+
+    missing = 0;
+    foreach (sched_reqs[i])
+      if (sched_ins[i] == NEVER) begin
+        if (missing == 0)
+          env.error($sformatf("no queue insert seen for %s accepted at clock %0d", sched_reqs[i].describe(),
+                              sched_reqs[i].t_issue));
+        missing++;
+      end
+    if (missing > 1) env.error($sformatf("%0d requests without a queue insert", missing));
   endfunction
 
   // ==========================================================================
@@ -107,10 +170,11 @@
   // ==========================================================================
   // The open row of each bank of rank 0 is followed through the log, and a
   // RD or WR is matched to the oldest request of its line that had been
-  // accepted and not yet placed.
+  // inserted and not yet placed.
   function automatic void sched_match();
     int idx_of[longint][$];
     int open_row[4][4];
+    sched_match_inserts();
     foreach (open_row[g, b]) open_row[g][b] = -1;
     sched_col_ck.delete();
     sched_row.delete();
@@ -125,7 +189,7 @@
       sched_row.push_back(loc.row);
       key = sched_key(sched_reqs[i].write, loc.bg, loc.ba, loc.row, loc.col >> 3);
       pos = idx_of[key].size();
-      while (pos > 0 && sched_reqs[idx_of[key][pos - 1]].t_issue > sched_reqs[i].t_issue) pos--;
+      while (pos > 0 && sched_ins[idx_of[key][pos - 1]] > sched_ins[i]) pos--;
       idx_of[key].insert(pos, i);
     end
 
@@ -148,7 +212,7 @@
             foreach (idx_of[key][k]) begin
               int i;
               i = idx_of[key][k];
-              if (sched_ck(sched_reqs[i].t_issue) < c.t) begin
+              if (sched_ck(sched_ins[i]) < c.t) begin
                 sched_col_ck[i] = c.t;
                 idx_of[key].delete(k);
                 break;
@@ -306,6 +370,7 @@
     sched_cap_from.delete();
     sched_cap.delete();
     sched_set_cap(env.cfg.age_cap);
+    sched_watch_inserts();
     fill_rows = '{SCHED_ROW_A, SCHED_ROW_B};
     sched_fill(fill_rows);
 
@@ -356,25 +421,24 @@
       end
       older = 0;
       foreach (sched_reqs[i])
-        if (sched_reqs[i] != misses[k] && sched_reqs[i].t_issue < misses[k].t_issue && sched_col_ck[i] > ref_ck)
-          older++;
+        if (i != index && sched_ins[i] < sched_ins[index] && sched_col_ck[i] > ref_ck) older++;
       acts = sched_acts(SCHED_ROW_A, ref_ck, miss_ck);
       refs = sched_refs(ref_ck, miss_ck);
-      env.note($sformatf("round %0d: miss AR at clock %0d, REF at CK %0d with %0d older requests of row A waiting, row A opened %0d times before the miss at CK %0d (wait %0d clocks)",
-                         k, misses[k].t_issue, ref_ck, older, acts, miss_ck,
+      env.note($sformatf("round %0d: miss AR at clock %0d, inserted at clock %0d, REF at CK %0d with %0d older requests of row A waiting, row A opened %0d times before the miss at CK %0d (wait %0d clocks)",
+                         k, misses[k].t_issue, sched_ins[index], ref_ck, older, acts, miss_ck,
                          sched_clock(miss_ck) - misses[k].t_issue));
       if (older == 0) continue;
       hits++;
 
-      // The late requests older than the miss all hit row A and go first in
-      // age order, so one activate serves them, and only a further REF may
-      // close the row again before the miss.
+      // The late requests inserted before the miss all hit row A and go
+      // first in age order, so one activate serves them, and only a further
+      // REF may close the row again before the miss.
       if (acts > 1 + refs) begin
         bad++;
         if (first_bad == "")
-          first_bad = $sformatf("row 0x%0h of BG%0d BA%0d opened %0d times between the REF at CK %0d and the column command of the late miss to row 0x%0h at CK %0d (AR at clock %0d, %0d older requests of row A waiting at the REF, %0d REF after it, SCH0.AGE_CAP %0d)",
+          first_bad = $sformatf("row 0x%0h of BG%0d BA%0d opened %0d times between the REF at CK %0d and the column command of the late miss to row 0x%0h at CK %0d (AR at clock %0d, inserted at clock %0d, %0d older requests of row A waiting at the REF, %0d REF after it, SCH0.AGE_CAP %0d)",
                                 SCHED_ROW_A, SCHED_BG, SCHED_BA, acts, ref_ck, SCHED_ROW_B, miss_ck,
-                                misses[k].t_issue, older, refs, env.cfg.age_cap);
+                                misses[k].t_issue, sched_ins[index], older, refs, sched_ins_cap[index]);
       end
     end
     if (hits == 0)
@@ -391,12 +455,8 @@
   // the reads of rows B and C wait. Lowering the cap then turns most of
   // them late in the same clock, so their misses reserve the bank back to
   // back. The test ends within eight tREFI, so refresh is only postponed.
-  // REFs are not aimed at, because a rank at the postponement limit takes
-  // no new request, and the lines held at the arbiter are then granted in
-  // round-robin order rather than in the order of their AR.
-  localparam int SCHED_CAP_HIGH  = 1024;
-  localparam int SCHED_CAP_LOW   = 32;
-  localparam int SCHED_GRANT_GAP = 4;
+  localparam int SCHED_CAP_HIGH = 1024;
+  localparam int SCHED_CAP_LOW  = 32;
 
   task automatic sched_miss_reads();
     int k;
@@ -428,16 +488,15 @@
       if (sched_row[j] == row && sched_col_ck[j] > act_ck && (first < 0 || sched_col_ck[j] < sched_col_ck[first]))
         first = j;
     if (first < 0) return $sformatf("ACT at CK %0d served no request", act_ck);
-    return $sformatf("the ACT at CK %0d served %s, AR at clock %0d, at CK %0d", act_ck, sched_reqs[first].describe(),
-                     sched_reqs[first].t_issue, sched_col_ck[first]);
+    return $sformatf("the ACT at CK %0d served %s, inserted at clock %0d, at CK %0d", act_ck,
+                     sched_reqs[first].describe(), sched_ins[first], sched_col_ck[first]);
   endfunction
 
   // Once a read is late, the requests of its bank served ahead of it are
   // the older ones in age order, so a row other than its own is opened at
   // most once for each run of that row among the older reads still waiting,
-  // and once more for each REF. Lines of different rows accepted within
-  // SCHED_GRANT_GAP clocks of each other may be granted in either order, and
-  // one more activate is allowed where such a pair borders a run.
+  // and once more for each REF. A read is late AGE_CAP clocks after the
+  // clock that follows its insert, and is judged two clocks later.
   function automatic void sched_run_check(string what);
     int checked, bad, worst;
     string first_bad;
@@ -451,34 +510,25 @@
       int rows_seen[$];
       longint ages[$];
       int row_list[3];
-      bit close_pair;
       r = sched_reqs[i];
       if (r.write) continue;
-      late = sched_late_clock(r.t_issue);
-      if (late == FOREVER) continue;
+      late    = sched_ins[i] + 1 + sched_ins_cap[i];
       from_ck = sched_ck(late + 2);
       to_ck   = sched_col_ck[i];
-      if (sched_late_end(r.t_issue, late) != FOREVER && sched_ck(sched_late_end(r.t_issue, late)) < to_ck)
-        to_ck = sched_ck(sched_late_end(r.t_issue, late));
       if (to_ck <= from_ck) continue;
       checked++;
 
-      // older reads of the bank still waiting, in acceptance order
+      // older reads of the bank still waiting, in insert order
       foreach (sched_reqs[j]) begin
         int pos;
-        if (j == i || sched_reqs[j].write || sched_reqs[j].t_issue >= r.t_issue || sched_col_ck[j] <= from_ck)
-          continue;
+        if (j == i || sched_reqs[j].write || sched_ins[j] >= sched_ins[i] || sched_col_ck[j] <= from_ck) continue;
         pos = ages.size();
-        while (pos > 0 && ages[pos - 1] > sched_reqs[j].t_issue) pos--;
-        ages.insert(pos, sched_reqs[j].t_issue);
+        while (pos > 0 && ages[pos - 1] > sched_ins[j]) pos--;
+        ages.insert(pos, sched_ins[j]);
         rows_seen.insert(pos, sched_row[j]);
       end
-      ages.push_back(r.t_issue);
+      ages.push_back(sched_ins[i]);
       rows_seen.push_back(sched_row[i]);
-
-      close_pair = 0;
-      for (int k = 1; k < rows_seen.size(); k++)
-        if (rows_seen[k] != rows_seen[k - 1] && ages[k] - ages[k - 1] <= SCHED_GRANT_GAP) close_pair = 1;
 
       row_list = '{SCHED_ROW_A, SCHED_ROW_B, SCHED_ROW_C};
       foreach (row_list[x]) begin
@@ -490,12 +540,12 @@
         acts = sched_acts(row_list[x], from_ck, to_ck);
         refs = sched_refs(from_ck, to_ck);
         if (acts - runs - refs > worst) worst = acts - runs - refs;
-        if (acts > runs + refs + close_pair) begin
+        if (acts > runs + refs) begin
           bad++;
           if (first_bad == "")
-            first_bad = $sformatf("%s: read of row 0x%0h (%s, AR at clock %0d) late from clock %0d, row 0x%0h opened %0d times from CK %0d to CK %0d (column command at CK %0d), %0d runs of that row among the %0d older reads still waiting, %0d REF; %s",
-                                  what, sched_row[i], r.describe(), r.t_issue, late, row_list[x], acts, from_ck, to_ck,
-                                  sched_col_ck[i], runs, rows_seen.size() - 1, refs,
+            first_bad = $sformatf("%s: read of row 0x%0h (%s, AR at clock %0d, inserted at clock %0d) late from clock %0d with SCH0.AGE_CAP %0d, row 0x%0h opened %0d times from CK %0d to CK %0d (its column command), %0d runs of that row among the %0d older reads still waiting, %0d REF; %s",
+                                  what, sched_row[i], r.describe(), r.t_issue, sched_ins[i], late, sched_ins_cap[i],
+                                  row_list[x], acts, from_ck, to_ck, runs, rows_seen.size() - 1, refs,
                                   sched_served_after(row_list[x], from_ck));
         end
       end
@@ -518,6 +568,7 @@
     sched_cap_from.delete();
     sched_cap.delete();
     sched_set_cap(env.cfg.age_cap);
+    sched_watch_inserts();
     fill_rows = '{SCHED_ROW_A, SCHED_ROW_B, SCHED_ROW_C};
     sched_fill(fill_rows);
 
