@@ -264,7 +264,7 @@ given beside it.
 | scd_ecc_log | 2,842 | 388.0 | 40.7 % | +277.1 / +652.9 | +877.9 | +96.6 / +45.7 | 0 | `make pnr PNR_TOP=scd_ecc_log` |
 | scd_scrub | 2,590 | 287.6 | 42.7 % | +595.6 / +819.3 | +1,131.7 | +98.9 / +43.8 | 0 | `make pnr PNR_TOP=scd_scrub` |
 | scd_init | 3,801 | 463.9 | 43.1 % | +575.9 / +804.1 | +909.5 | +77.4 / +46.9 | 0 | `make pnr PNR_TOP=scd_init` |
-| scd_drift | 11,957 | 1,538.8 | 41.3 % | +187.7 / +591.5 | +715.0 | +74.7 / +37.7 | 0 | `make pnr PNR_TOP=scd_drift` |
+| scd_drift | 11,672 | 1,516.5 | 41.0 % | +230.6 / +621.5 | +793.4 | +74.7 / +37.7 | 0 | `make pnr PNR_TOP=scd_drift` |
 | scd_arb_map | 19,258 | 2,095.2 | 22.2 % | +34.4 / +559.9 | +71.4 | +66.1 / +36.4 | 0 | `make pnr PNR_TOP=scd_arb_map` |
 | scd_regs | 18,288 | 2,370.0 | 42.3 % | +486.6 / +836.1 | +486.6 | +42.3 / +35.9 | 0 | `make pnr PNR_TOP=scd_regs` |
 | scd_dfi (15 RAM macros, 1,532.2 um2) | 25,861 | 3,799.5 | 43.0 % | +439.1 / +1,075.1 | +439.1 | +36.9 / +28.3 | 0 | `make pnr PNR_TOP=scd_dfi` |
