@@ -108,21 +108,24 @@ cause.
 
 ### Tests and Coverage
 
-`make test` builds 15 unit testbenches and makes 188 runs of 120 top-level
+`make test` builds 15 unit testbenches and makes 207 runs of 132 top-level
 tests over both builds. On the tree of this release (`bash .ci/run`,
 CI=true, empty HOME, clean clone, pinned to two cores of the shared
-machine, 35 min 4 s for `make test`, 1,909 CPU-seconds of builds and 2,280
-of runs) it passed every unit test and 185 top-level runs. The three
-failing runs are listed in the known issues: `target_random` in both
-builds, which fails on its target miss, and `gear_parity_srx` in the
-default build, where the DDR4 model rejects the gear-down entry that the
-parity recovery repeats (`weakness:gear_recovery_1n`).
+machine beside a layout, 53 min 27 s for `make test`, 3,157 CPU-seconds of
+builds and 3,196 of runs) it passed every unit test and 203 top-level
+runs. The four failing runs are listed in the known issues:
+`target_random` in both builds, which fails on its target miss,
+`alert_accept_2rank`, which misses its utilization-loss target at its list
+seed, and `gear_parity_srx` in the default build, where the DDR4 model
+rejects the gear-down entry that the parity recovery repeats
+(`weakness:gear_recovery_1n`).
 `soak_short` runs two ranks with every feature on through injected faults
 of nine kinds with no mismatch. `make coverage` after that run measured
-94.9 % of the RTL's line points (5,339 of 5,625) and 98.1 % of its branch
-points (1,829 of 1,864), and all 69 cover points of the test plan hit. The
-run of `gear_parity_srx` leaves no coverage data, and the two
-`target_random` runs count, because a target miss ends with `$finish`.
+95.1 % of the RTL's line points (5,463 of 5,747) and 98.2 % of its branch
+points (1,859 of 1,894), and all 69 cover points of the test plan hit. The
+run of `gear_parity_srx` leaves no coverage data, and the `target_random`
+and `alert_accept_2rank` runs count, because a target miss ends with
+`$finish`.
 
 `make soak` runs `soak_long` at seeds 1 to 8 (3,000 requests a port, two
 ranks, every fault kind). Its last run passed every seed (133,500 to
@@ -250,11 +253,12 @@ Every layout takes its port delays (30 % of the period as maximum, 50 ps
 on inputs and -20 ps on outputs as minimum) against the clock at the
 first flop of the unit in name order, the same rule for every unit
 (`doc/implementation.rst`, section 8.1.1). With that port model `make pnr
-PNR_TOP=<unit>` has taken ten units to a routed layout that passes every
-check (every net routed, no DRC violation, setup and hold met at both
-corners with extracted parasitics, every output known after a reset from
-X of the routed netlist), eight at full size and `scd_bank` and `scd_err`
-at a reduced size. All ten are on the RTL of this release. The worst setup slack of a unit is often that of a path from an
+PNR_TOP=<unit>` has taken eleven units to a routed layout that passes
+every check (every net routed, no DRC violation, setup and hold met at
+both corners with extracted parasitics, every output known after a reset
+from X of the routed netlist), eight at full size and `scd_bank`,
+`scd_err` and `scd_sched` at a reduced size. All eleven are on the RTL of
+this release. The worst setup slack of a unit is often that of a path from an
 input straight to an output, so the worst input-to-register slack is
 given beside it.
 
@@ -270,6 +274,7 @@ given beside it.
 | scd_dfi (15 RAM macros, 1,532.2 um2) | 25,861 | 3,799.5 | 43.0 % | +439.1 / +1,075.1 | +439.1 | +36.9 / +28.3 | 0 | `make pnr PNR_TOP=scd_dfi` |
 | scd_bank, reduced (`RANKS 1 BANKS_PER_GROUP 2`) | 37,742 | 4,438.3 | 39.4 % | +17.7 / +536.5 | +60.4 | +74.0 / +41.9 | 0 | `make pnr PNR_TOP=scd_bank PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2"` |
 | scd_err, reduced (`RANKS 1`) | 36,778 | 4,823.3 | 38.7 % | +307.9 / +690.9 | +439.6 | +70.7 / +41.4 | 0 | `make pnr PNR_TOP=scd_err PNR_PARAMS="RANKS 1"` |
+| scd_sched, reduced (`RANKS 1 BANKS_PER_GROUP 2 RD_ENTRIES 16 WR_ENTRIES 8`) | 30,353 | 3,985.2 | 39.8 % | +81.2 / +852.5 | +81.2 | +73.6 / +34.5 | 0 | `make pnr PNR_TOP=scd_sched PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2 RD_ENTRIES 16 WR_ENTRIES 8"` |
 
 The first run of `scd_bank` on this port model failed setup at the slow
 corner by 105.1 ps, on the path from the read record input `rd_tag_one`
@@ -285,8 +290,8 @@ in `doc/implementation.rst`, section 8; the whole design is not laid out.
 
 | Unit | State |
 |---|---|
-| scd_train | layout miss after two runs at `RANKS 1` (detailed routing stopped for memory); changed since by the VREFDQ search |
-| scd_sched, scd_datapath, scd_axi_port | not placed |
+| scd_train | layout miss after two runs at `RANKS 1` (detailed routing stopped for memory); changed since by the VREFDQ search and the training start with nothing enabled |
+| scd_datapath, scd_axi_port | not placed |
 
 The reset check from X (`syn/pnr_xreset.sh`) passes on the routed netlist
 of each unit above, and on the synthesized netlist of every unit and of
@@ -329,7 +334,7 @@ and weaknesses of this release are:
 | Utilization loss under alerts on two ranks (`alert_accept_2rank`) | target miss, failing test | 12.4 % at the list seed against at most 10 %, 5.6 to 12.4 % over nine seeds |
 | Random 2:1 traffic at 55 % of the data bus (`target_random`) | target miss, failing test | 43 %, bounded by tFAW at 47.1 %; the test fails on the miss |
 | Unit synthesis with 30 % port budgets (`scd_bank`) | target miss, earlier tree | the feed-through from `mnt_bg` to `act_accept` missed by 101.5 ps; `make synth` not run on this RTL, whose reduced layout meets it |
-| Layout of `scd_train` and of the units not placed (`scd_sched`, `scd_datapath`, `scd_axi_port`) | layout miss | see Layout |
+| Layout of `scd_train` and of the units not placed (`scd_datapath`, `scd_axi_port`) | layout miss | see Layout |
 | Parity error on the gear-down MR3 after a self-refresh exit (`gear_parity_srx`) | weakness, failing test | the recovery repeats the MR3 and sync pulse to every device of the rank, which JESD79-4 defines only at initialization and self-refresh exit; the DDR4 model rejects it |
 | Two-core CI time | target miss | see `check:ci_time` in the known issues |
 | SCH0.AGE_CAP 64 | weakness | 34.9 % of the bus on random traffic |
