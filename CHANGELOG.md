@@ -93,6 +93,9 @@ First release of Scolecite-DMC, a DDR4-3200 memory controller for one
 
 - Random 2:1 traffic on one rank reaches about 43 % of the data bus
   against the 55 % target (`target_random`); tFAW bounds it at 47.1 %.
+- Utilization loss under CA parity and CRC errors on two ranks measures
+  12.4 % at the list seed of `alert_accept_2rank` against at most 10 %,
+  and 5.6 to 12.4 % over nine seeds.
 - `scd_bank` synthesized alone misses the port-to-port budget on the
   feed-through from the maintenance bank group input to `act_accept`; the
   whole design closes with +351.9 ps.
