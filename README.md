@@ -198,10 +198,11 @@ top-level simulations.
 
 ### Mutants
 
-`dv/mutants/mutants.tsv` holds 103 deliberate test bugs, one line each,
+`dv/mutants/mutants.tsv` holds 105 deliberate test bugs, one line each,
 spread over every unit. `make mutants` applies each to a copy of the RTL
 and runs its unit test. Its run on the RTL of this release, in the
-two-core CI run (31 min 14 s, 2,969 CPU-seconds of builds), killed 93 rows,
+two-core CI run beside a layout (67 min 4 s, 6,812 CPU-seconds of builds),
+killed 95 rows,
 and the Yosys equivalence passes of `dv/mutants/equiv.sh` proved the other
 10 equivalent. None survived and none is waived (`doc/verification.rst`,
 section 7.3, gives each row's result).
