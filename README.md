@@ -133,19 +133,22 @@ ranks, every fault kind). Its last run passed every seed (133,500 to
 no data mismatch), on the tree before the PROBE clear of a training stop
 and the changes that followed it.
 
-The targets of the README's test command were last run on the RTL of this
-release as below, on 8 cores of the shared machine; `make mutants` and
-`make formal` were run on the tree before the auto-precharge case of
-`tb_sched`, whose RTL is the same. `bash .ci/run` has not been run end to
-end on this tree, and on two cores it was last timed at 53 min 23 s on an
-earlier tree with 32 fewer top-level runs and slower training tests since,
-so the two-core time of this tree is not known to be within the hour.
+`bash .ci/run` passed on a clean clone of this release (CI=true, empty
+HOME, pinned to two cores of the shared machine with layouts running
+beside it, the first hour of it unpinned from those cores) in 132 min
+27 s, as below. Most of the rise against the last two-core run (74 min)
+is `make test` and the 13 rows of `make mutants` on the bank unit, whose
+testbench now builds in 441 CPU-seconds. The one-hour aim on two cores is
+missed (`check:ci_time` in the known issues).
 
 | Target | Wall | Result |
 |---|---|---|
-| `make lint`, `make elab`, `make test`, `make coverage` | 10 min 53 s together | pass; 192 passed, 5 listed runs failing; 94.8 % lines, 98.2 % branches, 69 of 69 cover points |
-| `make mutants` | 8 min 51 s (JOBS=5) | 92 killed, 10 proved equivalent, M73 survived; M73 then killed by the new case (`run.sh M73`) |
-| `make formal` | 4 min 43 s (JOBS=3) | six tasks pass |
+| `make lint` | 56 s | pass |
+| `make elab` | 55 s | pass |
+| `make test` | 53 min 27 s | 218 passed, 4 listed runs failing |
+| `make coverage` | 12 s | 95.1 % lines, 98.2 % branches, 69 of 69 cover points |
+| `make mutants` | 67 min 4 s | 95 killed, 10 proved equivalent, none surviving |
+| `make formal` | 9 min 54 s | six tasks pass |
 
 ### Proofs
 
@@ -165,7 +168,7 @@ longest timing or age bound it covers.
 | After an alert, every write of the window lands once and in order and no stale read is delivered, against an abstract device with one tracked line | `scd_sched` with `scd_err_alert`, `scd_err_hist`, `scd_err_seq` | 22 clocks, up to three requests | `alert_replay` replay |
 
 `make formal` passed all six tasks on the RTL of this release in the
-two-core CI run (6 min 42 s, `taskset -c 0,1`), with the replay task at 22
+two-core CI run (9 min 54 s, `taskset -c 0,1`), with the replay task at 22
 clocks. The harness of the replay task ties the gear-down enable of the
 error unit low. `make formal-full` and `make formal-bugs` were not run on
 this RTL.
