@@ -1019,9 +1019,9 @@ corner is timed from the FF libraries throughout.
 The other units have more than 40,000 cells at full size and would be
 placed and routed at a reduced size with ``PNR_PARAMS``. The table below
 gives the parameters of the reduced runs and the cell counts that
-synthesis gave for them on an earlier tree. ``scd_bank`` passed at its
-reduced size, ``scd_train`` was placed and not routed, and the others have
-not been placed.
+synthesis gave for them. ``scd_bank`` and ``scd_sched`` passed at their
+reduced size, ``scd_train`` was placed and not routed, and ``scd_datapath``
+has not been placed.
 
 ================  =====================================  =============
 Unit              ``PNR_PARAMS``                         Cells
@@ -1029,8 +1029,8 @@ Unit              ``PNR_PARAMS``                         Cells
 ``scd_bank``      ``RANKS 1 BANKS_PER_GROUP 2``          23,402
 ``scd_train``     ``RANKS 1``                            43,111
 ``scd_datapath``  ``RD_ENTRIES 16 WR_ENTRIES 12``        87,137
-``scd_sched``     ``RANKS 1 BANKS_PER_GROUP 2``          not run
-                  ``RD_ENTRIES 16 WR_ENTRIES 12``
+``scd_sched``     ``RANKS 1 BANKS_PER_GROUP 2``          32,079
+                  ``RD_ENTRIES 16 WR_ENTRIES 8``
 ================  =====================================  =============
 
 ``scd_train`` has no parameter that brings it under 40,000 cells, because
@@ -1041,8 +1041,10 @@ unit by unit instead, with ``PNR_TOP=scd_train_sweep`` and
 the constraints. ``scd_datapath`` stays above 40,000 cells with 16 read and
 12 write entries, because the read tag tracking (``u_tag`` with its line
 queue, 38,660 cells) and the read-modify-write line queue (20,063 cells)
-remain large, and it would also be run unit by unit. The reduced synthesis
-of ``scd_sched`` has not been run.
+remain large, and it would also be run unit by unit. ``scd_sched`` at its
+reduced size (the cell count is that of this release's synthesis) passed
+``make pnr`` in one run of 55 minutes with ``NUM_CORES=6``, and the README
+gives its figures.
 
 ``scd_bank`` passed ``make pnr PNR_TOP=scd_bank PNR_PARAMS="RANKS 1
 BANKS_PER_GROUP 2"`` with ``NUM_CORES=4``, on the tree before the
