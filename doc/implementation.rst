@@ -1019,7 +1019,8 @@ corner is timed from the FF libraries throughout.
 The other units have more than 40,000 cells at full size and would be
 placed and routed at a reduced size with ``PNR_PARAMS``. The table below
 gives the parameters of the reduced runs and the cell counts that
-synthesis gave for them. ``scd_bank`` and ``scd_sched`` passed at their
+synthesis gave for them, on an earlier tree except for ``scd_sched``.
+``scd_bank`` and ``scd_sched`` passed at their
 reduced size, ``scd_train`` was placed and not routed, and ``scd_datapath``
 has not been placed.
 
@@ -1042,7 +1043,7 @@ the constraints. ``scd_datapath`` stays above 40,000 cells with 16 read and
 12 write entries, because the read tag tracking (``u_tag`` with its line
 queue, 38,660 cells) and the read-modify-write line queue (20,063 cells)
 remain large, and it would also be run unit by unit. ``scd_sched`` at its
-reduced size (the cell count is that of this release's synthesis) passed
+reduced size passed
 ``make pnr`` in one run of 55 minutes with ``NUM_CORES=6``, and the README
 gives its figures.
 
