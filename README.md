@@ -294,7 +294,7 @@ in `doc/implementation.rst`, section 8; the whole design is not laid out.
 
 | Unit | State |
 |---|---|
-| scd_train | layout miss after two runs at `RANKS 1` (detailed routing stopped for memory); changed since by the VREFDQ search and the training start with nothing enabled |
+| scd_train | layout miss after two runs at `RANKS 1` (detailed routing stopped for memory); a third run on this release's RTL had not finished detailed routing when the release was made |
 | scd_datapath, scd_axi_port | not placed |
 
 The reset check from X (`syn/pnr_xreset.sh`) passes on the routed netlist
