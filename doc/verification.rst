@@ -59,8 +59,10 @@ came to stop at their first error, ``bash .ci/run`` on two pinned cores
 (JOBS=2) passed in 76 min 37 s, still a miss. With the APB master of the
 testbench driving its pins from one process, which took the top-level runs
 to a third of their CPU time with every log unchanged apart from times, it
-passed in 53 min 23 s on the release tree, within the aim, and
-``dv/known_issues.txt`` (``check:ci_time``) gives the parts.
+passed in 53 min 23 s on an earlier tree, within the aim. The tests,
+mutant rows and bank unit testbench added since take this release's run
+above the hour again, and ``dv/known_issues.txt`` (``check:ci_time``)
+gives its parts.
 
 ==============================  ===============  ==================  ==================
 Part                            Measured on      Before              After
