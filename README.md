@@ -294,7 +294,7 @@ in `doc/implementation.rst`, section 8; the whole design is not laid out.
 
 | Unit | State |
 |---|---|
-| scd_train | layout miss after two runs at `RANKS 1` (detailed routing stopped for memory); a third run on this release's RTL had not finished detailed routing when the release was made |
+| scd_train | layout miss at `RANKS 1`: two runs stopped in detailed routing for memory; a third on this release's RTL routed with setup and hold met (+108.3 / +504.9 ps setup), but its netlist fails the reset check from X (136 samples unknown) while the RTL passes it, cause not traced |
 | scd_datapath, scd_axi_port | not placed |
 
 The reset check from X (`syn/pnr_xreset.sh`) passes on the routed netlist
