@@ -286,9 +286,10 @@ to `act_accept`. The bank unit now registers the record hold, and the data
 path raises its record flags one record earlier, which costs one of the 32
 read tag records at the end of a long read round trip. The bank unit of
 this release, with the ACT-to-ACT delay of max(tRC, tRAS + tRP) and the
-timer restart after a timing load, has 10,469 more cells than that second
-run, and its worst path is the feed-through from the maintenance bank
-input (`mnt_ba`) to `act_accept`. The units below have no layout with this port model and this RTL.
+timer restart after a timing load, has 10,469 more cells than the passing
+run of the release before, and its worst path is the feed-through from the maintenance bank
+input (`mnt_ba`) to `act_accept`. The units below have no passing layout with this port model and
+this RTL.
 Their earlier runs took the port delays at the clock port and are listed
 in `doc/implementation.rst`, section 8; the whole design is not laid out.
 
@@ -298,10 +299,11 @@ in `doc/implementation.rst`, section 8; the whole design is not laid out.
 | scd_datapath, scd_axi_port | not placed |
 
 The reset check from X (`syn/pnr_xreset.sh`) passes on the routed netlist
-of each unit above, and on the synthesized netlist of every unit and of
-the whole design of the release before this one, where the R and B
-payload outputs of the four ports stay unknown while RVALID and BVALID are
-low.
+of each unit in the first table. On the release before this one it passed
+on the synthesized netlist of every unit and of the whole design, where
+the R and B payload outputs of the four ports stay unknown while RVALID
+and BVALID are low. On this release the synthesized and routed netlists
+of `scd_train` fail it, as the table above gives.
 
 ### Netlist Tests
 
