@@ -120,6 +120,10 @@
     join_none
   endtask
 
+  function automatic longint sched_port_key(bit write, int port, line_addr_t line);
+    return (longint'(write) << 40) | (longint'(port) << 36) | longint'(line);
+  endfunction
+
   // Each insert goes to the oldest request of its port, direction and line
   // that was accepted by then and has no insert yet
   function automatic void sched_match_inserts();
@@ -131,8 +135,7 @@
       longint key;
       sched_ins.push_back(NEVER);
       sched_ins_cap.push_back(0);
-      key = (longint'(sched_reqs[i].write) << 40) | (longint'(sched_reqs[i].port) << 36) |
-            longint'(sched_reqs[i].addr[39:6]);
+      key = sched_port_key(sched_reqs[i].write, sched_reqs[i].port, sched_reqs[i].addr[39:6]);
       waiting[key].push_back(i);
     end
 
@@ -140,7 +143,7 @@
       sched_insert_t s;
       longint key;
       s   = sched_inserts[n];
-      key = (longint'(s.write) << 40) | (longint'(s.port) << 36) | longint'(s.line);
+      key = sched_port_key(s.write, s.port, s.line);
       if (!waiting.exists(key)) continue;
       foreach (waiting[key][k]) begin
         int i;
