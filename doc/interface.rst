@@ -1861,7 +1861,7 @@ Offset  Register      Type  Fields                                    Reset
 0x400   TRN_CTRL      RW    RANK_EN [1:0], STEP_EN [5:2] (WLVL,       0x00000000
                             GATE, DESKEW, VREF), APPLY0 [8] and
                             APPLY1 [9] (write 1, read 0)
-0x404   TRN_CFG0      RW    SAMPLES [3:0], RETRY [7:4],               0x023F0437
+0x404   TRN_CFG0      RW    SAMPLES [3:0], RETRY [7:4],               0x023F043F
                             MIN_WIDTH [15:8], LAST [23:16],
                             TOGGLE [27:24]
 0x408   TRN_CFG1      RW    VREF_LO [5:0], VREF_HI [13:8],            0x00023200

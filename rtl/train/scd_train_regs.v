@@ -71,7 +71,7 @@ module scd_train_regs #(
   localparam [11:0] OFS_WPAT = 12'h41C;
   localparam [11:0] OFS_STATUS = 12'h420;
 
-  localparam [31:0] RESET_CFG0 = 32'h023F_0437;
+  localparam [31:0] RESET_CFG0 = 32'h023F_043F;
   localparam [31:0] RESET_CFG1 = 32'h0002_3200;
   localparam [31:0] RESET_WAIT0 = 32'h003C_3C0A;
   localparam [31:0] RESET_WAIT1 = 32'h0004_4040;

@@ -976,7 +976,7 @@ module tb_train;
     check_cleared("boot training with TRN_CTRL 0");
     if (mrs_count != 0 || step_taps != 0) fail("disabled training ran a step");
     reg_read(12'h404, value);
-    if (value != 32'h023F_0437) fail($sformatf("TRN_CFG0 reset %08x", value));
+    if (value != 32'h023F_043F) fail($sformatf("TRN_CFG0 reset %08x", value));
     reg_read(12'h400, value);
     if (value != 0) fail($sformatf("TRN_CTRL reset %08x", value));
     $display("disabled: done");
