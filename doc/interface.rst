@@ -296,7 +296,9 @@ Code   Fault     Condition
 In a back-to-back read stream the next first word is due four CK after the
 current one, so no lateness is allowed there, and a lost first word is
 reported as GAP. Every fault is counted in RD_ERR_CNT and raises
-INT_STATUS.RD_TIMING. In the clock of a fault every outstanding read is
+INT_STATUS.RD_TIMING. A read already discarded by an alert is not reported
+when its burst is missing, early or broken off, except in a run that holds
+a kept line, as stated below. In the clock of a fault every outstanding read is
 discarded, and none of their data is delivered. The reads are issued again
 by the read return recovery of section 8.5.
 
@@ -548,7 +550,8 @@ The data bus is kept in one direction at a time, and requests are ordered
 by age only within their direction (reads and merge reads, or writes). A
 request that has waited SCH0.AGE_CAP clocks is late. A late request is
 served ahead of every younger request of its direction competing for its
-bank or the data bus. While the bus is in the other direction, a late
+bank or the data bus, except as the next paragraph allows for late hits of
+a reserved bank. While the bus is in the other direction, a late
 request turns it once that direction has placed 8 column commands since
 the last turn, and a direction that holds late requests keeps the bus for
 at least 8 column commands after a turn. Up to 8 column commands of the
@@ -857,7 +860,8 @@ A lane that is not accepted is swept again with the whole step, up to RETRY
 more sweeps, and lanes already accepted keep their results. A lane that
 still fails gets a failure code in TRN_FAIL, its tap is written back to its
 stored result from before the step, and INT_STATUS.TRAIN_FAIL is raised
-once for the step. A DESKEW lane fails when any of its bits fails, and its
+once for the step. A device that fails the VREF step keeps the VREFDQ value
+of the MR6 copy, and its TRN_LANE VREF field keeps its stored result. A DESKEW lane fails when any of its bits fails, and its
 passing bits still take their results. The failure codes are listed in the
 following table. When several apply, the lowest code other than 0 is
 reported.

@@ -240,7 +240,7 @@ Expected
   to hit an open row, because tFAW allows at most 16/34 = 47.1 percent with
   one ACT per burst.
 Observed
-  43.9 percent. Two queued lines of uniformly random traffic share a row
+  The figure of the README targets table. Two queued lines of uniformly random traffic share a row
   too rarely for any queue depth that the scheduler could hold, so the
   target can only be met with more than one rank or with traffic that has
   row locality.

@@ -91,8 +91,9 @@ First release of Scolecite-DMC, a DDR4-3200 memory controller for one
 
 ### Limits of this release
 
-- Random 2:1 traffic on one rank reaches about 43 % of the data bus
-  against the 55 % target (`target_random`); tFAW bounds it at 47.1 %.
+- Random 2:1 traffic on one rank misses the 55 % data bus target
+  (`target_random`, figure in the README targets table); tFAW bounds it
+  at 47.1 %.
 - Utilization loss under CA parity and CRC errors on two ranks measures
   12.4 % at the list seed of `alert_accept_2rank` against at most 10 %,
   and 5.6 to 12.4 % over nine seeds.

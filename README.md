@@ -96,7 +96,7 @@ scheduler's reset settings, unless the row says otherwise.
 | Target | Required | Measured | Test |
 |---|---|---|---|
 | Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 92.5 % in a steady-state window with 7 REF issued and 6 due, in both builds | `target_stream` |
-| Random lines, 2:1 read to write, data bus use | at least 55 % | 40.1 to 43.9 % per 20,000-clock window and 41.4 to 42.8 % as the mean of two windows, in both builds over seeds 1 to 5 (`target_random +windows=2`), a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
+| Random lines, 2:1 read to write, data bus use | at least 55 % | about 40 to 44 % per 20,000-clock window and about 41 to 43 % as the mean of two windows, in both builds over seeds 1 to 5 (`target_random +windows=2`), a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
 | Idle page-hit read, first R beat beyond CL | at most 12 clocks | 11.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
 | Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 594 of 594 delays within 2 taps and 54 of 54 devices within one step, in both builds | `train_accuracy` |
 | Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 5.6 % (46.8 % clean, 44.2 % with 11 faults); two ranks: 12.4 % (63.6 % clean, 55.7 % with 14 faults), a miss at the list seed, 5.6 to 12.4 % over seeds 1 to 8 and 22 (see the known issues); no mismatch | `alert_accept_1rank`, `alert_accept_2rank` |
@@ -338,7 +338,7 @@ and weaknesses of this release are:
 | Item | Kind | State |
 |---|---|---|
 | Utilization loss under alerts on two ranks (`alert_accept_2rank`) | target miss, failing test | 12.4 % at the list seed against at most 10 %, 5.6 to 12.4 % over nine seeds |
-| Random 2:1 traffic at 55 % of the data bus (`target_random`) | target miss, failing test | 43 %, bounded by tFAW at 47.1 %; the test fails on the miss |
+| Random 2:1 traffic at 55 % of the data bus (`target_random`) | target miss, failing test | see the targets table; tFAW bounds it at 47.1 %, and the test fails on the miss |
 | Unit synthesis with 30 % port budgets (`scd_bank`) | target miss, earlier tree | the feed-through from `mnt_bg` to `act_accept` missed by 101.5 ps; `make synth` not run on this RTL, whose reduced layout meets it |
 | Layout of `scd_train` and of the units not placed (`scd_datapath`, `scd_axi_port`) | layout miss | see Layout |
 | Parity error on the gear-down MR3 after a self-refresh exit (`gear_parity_srx`) | weakness, failing test | the recovery repeats the MR3 and sync pulse to every device of the rank, which JESD79-4 defines only at initialization and self-refresh exit; the DDR4 model rejects it |
