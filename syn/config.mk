@@ -21,6 +21,10 @@ export SYNTH_HDL_FRONTEND   = slang
 # Yosys SAT resource sharing had not finished after 12 minutes on the
 # flattened design, so it is skipped.
 export SYNTH_ARGS           = -noabc -noshare
+# The stock script with each synchronous reset kept as a gate of its own in
+# front of its flop, so that a reset from X clears the mapped netlist
+export SYNTH_SCRIPT         = $(SCD_ROOT)/syn/synth_reset.tcl
+export SCD_RESET_MAP        = $(SCD_ROOT)/syn/scd_reset_map.v
 export ADDER_MAP_FILE      :=
 # Flat mapping of the whole design did not finish ABC in 50 minutes, so each
 # module above the keep size is mapped on its own.
