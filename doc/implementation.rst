@@ -145,6 +145,19 @@ the rank's read mask and hint, so the placement path gains one AND input.
 4 Synthesis
 ===========
 
+The stock synthesis script of the flow is run with one change. Before the
+flops are mapped, the reset or set term of every flop with a synchronous
+reset is placed as an AND2 or OR2 standard cell in front of the flop
+(``syn/scd_reset_map.v``), so ABC cannot fold it into the next-state logic.
+Folded, the reset of the training sequencer's state landed inside an
+OA211 whose other inputs depend on the state, and a gate-level reset from
+X never cleared the state. The gate now forces the flop's input while the
+reset is asserted, whatever the next-state logic holds, except that a
+reset which the RTL places under a clock enable stays behind the enable
+multiplexer. ``make synth`` runs the reset check of section 8.2 on its
+netlist. The gate adds one cell delay on the input of each such flop. The
+figures below were taken before this change.
+
 Each unit below was synthesized alone at full size on ASAP7 at 2,500 ps
 with ``make synth SYNTH_TOP=<unit> NUM_CORES=1``, before placement, on the
 release tree. Every port has 30 % of the period as input and output delay.
