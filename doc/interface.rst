@@ -574,6 +574,10 @@ to a late miss of the queue that did not place the last of them, if one
 waits. Late reads and late merge reads of one bank therefore take the bank
 in turn.
 
+A late miss of the bus direction takes the next activate ahead of every
+request that is not late, in either queue and to any bank. Late read misses
+and late merge read misses take turns for activates.
+
 6.5 Issue Time and Write Retention
 ----------------------------------
 

@@ -161,6 +161,7 @@ module scd_sched #(
   wire [`SCD_COL_W-1:0] rq_cas_col;
   wire [    BANK_W-1:0] rq_cas_bank;
   wire                  rq_act_found;
+  wire                  rq_act_late;
   wire                  rq_act_rank;
   wire [ `SCD_BG_W-1:0] rq_act_bg;
   wire [ `SCD_BA_W-1:0] rq_act_ba;
@@ -184,6 +185,7 @@ module scd_sched #(
   wire [`SCD_COL_W-1:0] wq_cas_col;
   wire [    BANK_W-1:0] wq_cas_bank;
   wire                  wq_act_found;
+  wire                  wq_act_late;
   wire                  wq_act_rank;
   wire [ `SCD_BG_W-1:0] wq_act_bg;
   wire [ `SCD_BA_W-1:0] wq_act_ba;
@@ -362,6 +364,7 @@ module scd_sched #(
       .rq_cas_col        (rq_cas_col),
       .rq_cas_bank       (rq_cas_bank),
       .rq_act_found      (rq_act_found),
+      .rq_act_late       (rq_act_late),
       .rq_act_rank       (rq_act_rank),
       .rq_act_bg         (rq_act_bg),
       .rq_act_ba         (rq_act_ba),
@@ -383,6 +386,7 @@ module scd_sched #(
       .wq_cas_col        (wq_cas_col),
       .wq_cas_bank       (wq_cas_bank),
       .wq_act_found      (wq_act_found),
+      .wq_act_late       (wq_act_late),
       .wq_act_rank       (wq_act_rank),
       .wq_act_bg         (wq_act_bg),
       .wq_act_ba         (wq_act_ba),
@@ -489,6 +493,7 @@ module scd_sched #(
       .rq_cas_col        (rq_cas_col),
       .rq_cas_bank       (rq_cas_bank),
       .rq_act_found      (rq_act_found),
+      .rq_act_late       (rq_act_late),
       .rq_act_rank       (rq_act_rank),
       .rq_act_bg         (rq_act_bg),
       .rq_act_ba         (rq_act_ba),
@@ -510,6 +515,7 @@ module scd_sched #(
       .wq_cas_col        (wq_cas_col),
       .wq_cas_bank       (wq_cas_bank),
       .wq_act_found      (wq_act_found),
+      .wq_act_late       (wq_act_late),
       .wq_act_rank       (wq_act_rank),
       .wq_act_bg         (wq_act_bg),
       .wq_act_ba         (wq_act_ba),

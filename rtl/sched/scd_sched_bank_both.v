@@ -96,9 +96,12 @@ module scd_sched_bank_both #(
   // A queue off the bus direction opens rows only in banks where the bus
   // direction had no pending miss in the previous clock, so that its row
   // cannot hold a bank the bus direction needs. Merge reads are opened
-  // past pending reads in a bank that the read queue yields.
+  // past pending reads in a bank that the read queue yields, and a late
+  // merge read past the reads of its bank while none of them is late.
+  wire [BANKS-1:0] wq_read_first = wq_late_miss_reg & ~rq_late_miss_reg;
+
   assign rq_act_bank_ok = act_bank_ok & ~(wq_miss_reg &{BANKS{write_mode}}) & ~rq_yield_reg;
-  assign wq_act_bank_ok = act_bank_ok & ~(rq_miss_reg & {BANKS{~write_mode}} & ~rq_yield_reg) &
-      ~wq_yield_reg;
+  assign wq_act_bank_ok = act_bank_ok &
+      ~(rq_miss_reg & {BANKS{~write_mode}} & ~rq_yield_reg & ~wq_read_first) & ~wq_yield_reg;
 
 endmodule

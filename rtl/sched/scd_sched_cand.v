@@ -13,6 +13,7 @@ module scd_sched_cand #(
     input wire             pick_drop,
     input wire             write_mode,
     input wire             tail,
+    input wire             act_fire,
     input wire [BANKS-1:0] ap_bank,
     input wire [BANKS-1:0] hit_any,
     input wire [BANKS-1:0] miss_any,
@@ -27,6 +28,7 @@ module scd_sched_cand #(
     input wire [`SCD_COL_W-1:0] rq_cas_col,
     input wire [    BANK_W-1:0] rq_cas_bank,
     input wire                  rq_act_found,
+    input wire                  rq_act_late,
     input wire                  rq_act_rank,
     input wire [ `SCD_BG_W-1:0] rq_act_bg,
     input wire [ `SCD_BA_W-1:0] rq_act_ba,
@@ -44,6 +46,7 @@ module scd_sched_cand #(
     input wire [`SCD_COL_W-1:0] wq_cas_col,
     input wire [    BANK_W-1:0] wq_cas_bank,
     input wire                  wq_act_found,
+    input wire                  wq_act_late,
     input wire                  wq_act_rank,
     input wire [ `SCD_BG_W-1:0] wq_act_bg,
     input wire [ `SCD_BA_W-1:0] wq_act_ba,
@@ -153,7 +156,31 @@ module scd_sched_cand #(
   // The queue of the bus direction has the activate, and the other queue
   // fills the slots it leaves. In the tail of a drain the read queue goes
   // first, so that rows for the reads are open when the bus turns.
-  wire act_take_wq = wq_act_found & (~rq_act_found | (write_mode & ~tail));
+  //
+  // A late miss of the bus direction in the write queue (a late write, or a
+  // late merge read while the bus reads) goes ahead of every read that is
+  // not late, in the tail too. Late reads and late merge reads take turns.
+  // The turn passes only when its activate is placed, so that a refused
+  // activate does not give it away.
+  reg  act_turn_reg;
+  reg  act_tie_reg;
+  reg  act_queue_reg;
+
+  wire act_late_tie = ~write_mode & rq_act_late & wq_act_late;
+  wire act_late_wq = wq_act_late & (write_mode | ~rq_act_late | act_turn_reg);
+  wire act_take_wq = wq_act_found & (~rq_act_found | (write_mode & ~tail) | act_late_wq);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      act_turn_reg  <= 1'b0;
+      act_tie_reg   <= 1'b0;
+      act_queue_reg <= 1'b0;
+    end else begin
+      act_tie_reg   <= act_late_tie;
+      act_queue_reg <= act_take_wq;
+      if (act_fire && act_tie_reg) act_turn_reg <= ~act_queue_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -22,8 +22,10 @@ module scd_sched_queue_pick #(
 
     // activate
     input  wire [ENTRIES-1:0] act_req,
+    input  wire [ENTRIES-1:0] act_late,
     output wire [ENTRIES-1:0] act_grant,
     output wire               act_found,
+    output wire               act_late_found,
 
     // precharge
     input  wire [ENTRIES-1:0] pre_req,
@@ -37,10 +39,8 @@ module scd_sched_queue_pick #(
   wire [`SCD_IDX_W-1:0] pre_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Activates are taken by bus direction, not by level across the queues
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Across the queues only the late level of an activate counts
   wire [           1:0] act_level;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   scd_sched_pick #(
       .ENTRIES (ENTRIES),
@@ -62,7 +62,7 @@ module scd_sched_queue_pick #(
       .YOUNGEST(0)
   ) u_act_pick (
       .request(act_req),
-      .level3 (late),
+      .level3 (act_late),
       .level2 (urgent),
       .level1 ({ENTRIES{queue_preferred}}),
       .older  (older),
@@ -71,6 +71,8 @@ module scd_sched_queue_pick #(
       .level  (act_level),
       .index  (act_index)
   );
+
+  assign act_late_found = (act_level == 2'd3);
 
   scd_sched_pick #(
       .ENTRIES (ENTRIES),

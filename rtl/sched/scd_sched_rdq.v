@@ -97,6 +97,7 @@ module scd_sched_rdq #(
 
     // activate pick
     output wire                  act_found,
+    output wire                  act_late_found,
     output reg                   act_rank,
     output reg  [ `SCD_BG_W-1:0] act_bg,
     output reg  [ `SCD_BA_W-1:0] act_ba,
@@ -467,6 +468,7 @@ module scd_sched_rdq #(
       .act_req        (act_req),
       .act_grant      (act_grant),
       .act_found      (act_found),
+      .act_late_found (act_late_found),
       .pre_req        (pre_req),
       .pre_grant      (pre_grant),
       .pre_found      (pre_found),

@@ -23,6 +23,7 @@ module scd_sched_rdq_pick #(
     input  wire [ENTRIES-1:0] act_req,
     output wire [ENTRIES-1:0] act_grant,
     output wire               act_found,
+    output wire               act_late_found,
 
     // precharge
     input  wire [ENTRIES-1:0] pre_req,
@@ -69,8 +70,10 @@ module scd_sched_rdq_pick #(
       .cas_level      (cas_level),
       .cas_index      (cas_index),
       .act_req        (act_req),
+      .act_late       (late),
       .act_grant      (act_grant),
       .act_found      (act_found),
+      .act_late_found (act_late_found),
       .pre_req        (pre_req),
       .pre_grant      (pre_grant),
       .pre_found      (pre_found),

@@ -114,6 +114,7 @@ module scd_sched_wrq #(
 
     // activate pick
     output wire                  act_found,
+    output wire                  act_late_found,
     output reg                   act_rank,
     output reg  [ `SCD_BG_W-1:0] act_bg,
     output reg  [ `SCD_BA_W-1:0] act_ba,
@@ -502,6 +503,8 @@ module scd_sched_wrq #(
   wire [        1:0] match_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A late miss of the bus direction ranks first for an activate, so that
+  // the pick across the queues can give it the slot.
   scd_sched_queue_pick #(
       .ENTRIES(ENTRIES)
   ) u_pick (
@@ -517,8 +520,10 @@ module scd_sched_wrq #(
       .cas_level      (cas_level),
       .cas_index      (cas_index),
       .act_req        (act_req),
+      .act_late       (reserving),
       .act_grant      (act_grant),
       .act_found      (act_found),
+      .act_late_found (act_late_found),
       .pre_req        (pre_req),
       .pre_grant      (pre_grant),
       .pre_found      (pre_found),

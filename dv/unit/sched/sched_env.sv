@@ -2183,6 +2183,112 @@ module sched_env #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Late write queue entry against read misses of other banks
+  // ---------------------------------------------------------------------------
+  // Ports 1 to 3 keep a number of reads each queued, every one to a random
+  // row of a rank 0 bank other than bank X (or of any rank 0 bank), so the
+  // read queue always holds misses whose banks can be activated. Port 0
+  // sends one write to a random row of bank X (rank 0, group 3, bank 1),
+  // and the next once the previous is written. A partial write is a read-modify-write, whose
+  // merge read is a late read once it has waited AGE_CAP clocks. From the
+  // clock it turns late, the first column command of each write must come
+  // within one service time for itself and for each older request still
+  // waiting then. With 16 reads a port and AGE_CAP 8 every read is late,
+  // so late reads and the late merge read compete for each activate.
+  task automatic stream_miss_check(input bit partial, input bit own_bank, input int age_cap,
+                                   input int writes, input int port_reads);
+    string what;
+    int bank;
+    int base;
+    int start;
+    int worst;
+    int write_ids[$];
+    int port_ids[4][$];
+    stim_t s;
+
+    if (partial) what = "late merge read against read misses";
+    else what = "late write against read misses";
+    if (own_bank) what = {what, " of every bank"};
+    what = {what, $sformatf(", age cap %0d", age_cap)};
+    set_cfg(32, 8, age_cap, 64, 8, 4);
+    bank = bank_of(0, 3, 1);
+    base = reqs.size();
+    start = cyc;
+    // At the falling edge a request taken from stim_q in the last clock is
+    // on s_ins_valid and joins reqs at the next rising edge.
+    @(negedge clk);
+    while (write_ids.size() < writes || reqs.size() <= write_ids[$] ||
+           reqs[write_ids[$]].n_wr == 0) begin
+      if (cyc - start > 20 * writes * (age_cap + T_SERVICE)) begin
+        fail($sformatf("%s: writes did not finish", what));
+        break;
+      end
+
+      // one write of bank X at a time
+      if (write_ids.size() < writes && (write_ids.size() == 0 ||
+          (reqs.size() > write_ids[$] && reqs[write_ids[$]].n_wr != 0))) begin
+        s = make_stim(1, 0, 3, 1, 1000 + $urandom % 100000, $urandom % 128);
+        if (partial) begin
+          s.full = 0;
+          s.mask = 8'h0f;
+        end
+        write_ids.push_back(reqs.size() + s_ins_valid + stim_q.size());
+        stim_q.push_back(s);
+      end
+
+      // reads of each port kept waiting
+      for (int p = 1; p < 4; p++) begin
+        int kept[$];
+        foreach (port_ids[p][k]) begin
+          automatic int id = port_ids[p][k];
+          if (id >= reqs.size() || !reqs[id].completed) kept.push_back(id);
+        end
+        port_ids[p] = kept;
+        while (port_ids[p].size() < port_reads) begin
+          automatic int b = $urandom % (4 * BANKS_PER_GROUP - (own_bank ? 0 : 1));
+          if (!own_bank && b >= bank) b++;
+          s = make_stim(0, 0, b / BANKS_PER_GROUP, b % BANKS_PER_GROUP,
+                        1000 + $urandom % 100000, $urandom % 128);
+          s.port = p;
+          port_ids[p].push_back(reqs.size() + s_ins_valid + stim_q.size());
+          stim_q.push_back(s);
+        end
+      end
+      @(negedge clk);
+    end
+    drain(what, 4000);
+
+    worst = -1;
+    foreach (write_ids[n]) begin
+      automatic int id = write_ids[n];
+      automatic int late_cyc = reqs[id].ins_cyc + age_cap + 1;
+      automatic int older = 0;
+      automatic int bound;
+      automatic int wait_cyc = reqs[id].first_cas_cyc - late_cyc;
+      for (int j = base; j < id; j++)
+        if (reqs[j].first_cas_cyc < 0 || reqs[j].first_cas_cyc > late_cyc) older++;
+      bound = (older + 1) * T_SERVICE;
+      if (reqs[id].first_cas_cyc < 0 || wait_cyc > bound)
+        fail($sformatf("%s: request %0d took its first column command %0d clocks after it turned late, bound %0d",
+                       what, id, wait_cyc, bound));
+      if (wait_cyc > worst) worst = wait_cyc;
+    end
+    $display("[%s] %s: %0d writes in %0d clocks, longest wait %0d clocks from insert (%0d after late)",
+             NAME, what, writes, cyc - start, worst + age_cap + 1, worst);
+  endtask
+
+  task automatic run_stream_miss();
+    reject_pct = 0;
+    refresh_on = 0;
+    stream_miss_check(1, 0, 128, 6, 8);
+    stream_miss_check(1, 0, 256, 4, 8);
+    stream_miss_check(1, 1, 128, 6, 8);
+    stream_miss_check(1, 0, 8, 6, 16);
+    stream_miss_check(0, 0, 128, 6, 8);
+    reject_pct = 10;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Write retention for the parity window
   // ---------------------------------------------------------------------------
   // A parity replay writes again every write of the parity window, so a
@@ -2520,6 +2626,7 @@ module sched_env #(
     if (DIRECTED) run_directed();
     if (DIRECTED && RD_ENTRIES >= 32 && WR_ENTRIES >= 32) run_late_order();
     if (DIRECTED && RD_ENTRIES >= 32 && WR_ENTRIES >= 32) run_late_merge();
+    if (DIRECTED && RD_ENTRIES >= 32 && WR_ENTRIES >= 32) run_stream_miss();
     if (DIRECTED) run_recovery();
     if (DIRECTED) run_parity_retention();
     if (DIRECTED) run_update_hold();

@@ -344,7 +344,6 @@ and weaknesses of this release are:
 | Parity error on the gear-down MR3 after a self-refresh exit (`gear_parity_srx`) | weakness, failing test | the recovery repeats the MR3 and sync pulse to every device of the rank, which JESD79-4 defines only at initialization and self-refresh exit; the DDR4 model rejects it |
 | Two-core CI time | target miss | see `check:ci_time` in the known issues |
 | SCH0.AGE_CAP 64 | weakness | 34.9 % of the bus on random traffic |
-| Late merge read against read misses of other banks | weakness | the write queue activates in the read direction only when the read queue offers none; no test shows the age bound there |
 | Halt of the whole channel for one failing rank | weakness | the memory content of both ranks is lost |
 
 Every proof is bounded, and the other lines of the list record checks that
