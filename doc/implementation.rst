@@ -399,6 +399,10 @@ Register               Width   Contents
                                STALL_LIMIT
 ``late_turn_reg``      1       Queue that takes the next tie between a late
                                read and a late merge read
+``act_turn_reg``       1       Queue that takes the next activate tie between
+                               a late read and a late merge read
+``act_tie_reg``        1       The activate shown was such a tie
+``act_queue_reg``      1       The activate shown came from the write queue
 =====================  ======  ===============================================
 
 The miss summaries of the previous clock (``rq_miss_reg``, ``wq_miss_reg``)

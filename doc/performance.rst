@@ -104,7 +104,10 @@ write to read  No write waits, or no column command has been placed for
 A late merge read counts as a late read. The activate candidate comes from
 the queue of the bus direction, and the other queue fills the clocks in
 which it has none. In the tail of a drain the read queue goes first, so that
-rows for the reads are open when the bus turns. A queue off the bus
+rows for the reads are open when the bus turns. A late miss of the bus
+direction in the write queue (a late write, or a late merge read in a read
+run) takes the activate ahead of every read that is not late, and late
+reads and late merge reads take the activate in turn. A queue off the bus
 direction opens a row only in a bank where the bus direction had no pending
 miss in the previous clock, so that its row cannot hold a bank that the bus
 direction needs. A bank whose reservation is spent is the exception: the

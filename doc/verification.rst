@@ -1724,7 +1724,7 @@ the new line number and text. ``run.sh ID...`` runs only the named rows.
 7.3 Results
 -----------
 
-The table holds 105 rows, M01 to M111 without M02, M17, M56, M69, M97 and
+The table holds 106 rows, M01 to M112 without M02, M17, M56, M69, M97 and
 M101. M56 left it because it does not build (a zero-width timer in the extra
 generate pass), and M69 and M02 because their lines are gone (M02 mutated
 the completed-burst counter of ``scd_axi_port_wr``, which a queue of
@@ -1822,7 +1822,10 @@ bank without the age order, and ``tb_sched`` kills it at cycle 2,349 (a
 row of older late hits activated again before the late miss). M111 makes
 the wrong queue yield the activate of a spent bank, and the late merge
 read case of ``tb_sched`` kills it at cycle 5,448. Both were run with
-``run.sh M110 M111``.
+``run.sh M110 M111``. M112, also written by hand, drops the late write
+queue activate from the pick across the queues, and the stream of read
+misses against a late merge read in ``tb_sched`` kills it at cycle 14,707
+(``run.sh M112``).
 
 M101 does not build for the same reason as M56. It was the only candidate
 line of ``scd_bank_timer_array.v``, which therefore has no row. Of the
