@@ -392,6 +392,14 @@ rd_shift_run             both     16 page hits on one rank released
                                   the run one CK late: no line of the run
                                   delivered, LATE or SPURIOUS, the reads
                                   issued again with OKAY
+late_merge_read          default  read misses to 15 banks on three ports and
+                                  one 32-byte write at a time to the other
+                                  bank, AGE_CAP 128 and 256: each merge read
+                                  and its write within the age bound
+late_write_miss          both     the same with full-line writes
+late_read_merges         default  32-byte writes to 15 banks on three ports
+                                  and one read at a time to the other bank:
+                                  each read within the age bound
 =======================  =======  ==========================================
 
 The PHY model counts every RD at the DFI into runs by its nominal window

@@ -420,6 +420,7 @@ module scd_tb #(
 `include "scd_tb_tests_probe.svh"
 `include "scd_tb_tests_apply.svh"
 `include "scd_tb_tests_sched.svh"
+`include "scd_tb_tests_age.svh"
 `include "scd_tb_tests_wcrc.svh"
 
   initial begin
