@@ -186,6 +186,65 @@
   endtask
 
   // ==========================================================================
+  // Test: halt flush with reads waiting for a forward
+  // ==========================================================================
+  // Reads, full writes and partial writes of four lines, so that a halt
+  // finds reads waiting to forward from a merged partial write while a
+  // younger write of the same line is still unwritten. The flush drops that
+  // write and forwards the read from the older one. A write waits until the
+  // last write of its line has its B, so that the reference memory knows
+  // the order of the two.
+  task automatic rules_forward_traffic(input bit [39:0] lines[$], input int count);
+    for (int k = 0; k < count; k++) begin
+      scd_tb_txn t;
+      bit [39:0] a;
+      int waited;
+      a = lines[env.rnd(0, lines.size() - 1)];
+      if (env.coin(40)) begin
+        t = env.make_read(k % 4, env.rnd(0, 7), a, 1);
+        t.check_data = 0;
+      end else begin
+        t = env.make_write(k % 4, env.rnd(0, 7), a, 1);
+        if (env.coin(60)) begin
+          t.wstrb[0] = $urandom;
+          t.wstrb[1] = strb_t'(32'hFFFF_FFFF << env.rnd(1, 31));
+        end
+        waited = 0;
+        while (!lines_free(t) && waited < 400) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (!lines_free(t)) continue;
+      end
+      env.push(t);
+      dev_list.push_back(t);
+      if (env.coin(25)) wait_clocks(env.rnd(1, 6));
+    end
+  endtask
+
+  task automatic test_halt_flush_forward();
+    bit [39:0] lines[$];
+    err_config(0, 0);
+    bring_up();
+    u_apb.write(`SCD_REG_INT_ENABLE, 32'h0);
+    u_apb.write(`SCD_REG_INT_STATUS, 32'hFFFF_FFFF);
+    for (int k = 0; k < 4; k++) lines.push_back(rank_line(0, 7 * k));
+
+    for (int round = 0; round < 12; round++) begin
+      string what;
+      what = $sformatf("halt %0d", round);
+      dev_list.delete();
+      rules_forward_traffic(lines, 64);
+      dev_all_taken(6000);
+      wait_clocks(env.rnd(0, 12));
+      env.note($sformatf("%s: ABANDON written at clock %0d, %0d requests open", what, env.cycle, env.pending()));
+      dev_abandon(what);
+      dev_reinit(what);
+    end
+    dev_traffic_after(40);
+  endtask
+
+  // ==========================================================================
   // Test: a late row miss among older reads of its bank
   // ==========================================================================
   // Ports 1 to 3 keep 32 reads each open to one row, so the read queue
@@ -522,6 +581,7 @@
   // ==========================================================================
   `SCD_TB_TEST(train_start_twice,   test_train_start_twice())
   `SCD_TB_TEST(halt_flush_merge,    test_halt_flush_merge())
+  `SCD_TB_TEST(halt_flush_forward,  test_halt_flush_forward())
   `SCD_TB_TEST(late_row_thrash,     test_late_row_thrash())
   `SCD_TB_TEST(age_cap_zero,        test_age_cap_zero())
   `SCD_TB_TEST(refresh_pullin_2x,   test_refresh_pullin_2x())
