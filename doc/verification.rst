@@ -722,6 +722,15 @@ fails on the RTL before the change at cycle 262,233 (MPR mode left with
 PROBE at -12, then the rank released with PROBE at -12). Neither was run in
 the minimal build, which has no drift.
 
+``halt_flush_forward`` was run at its list seed with the scheduler order
+rules from before a write dropped unwritten by the halt flush stopped
+hiding the older writes of its line. In the default build it fails at
+cycle 1,738, 15 clocks after the ABANDON of its second halt, on
+``a_forward_source`` (read 3 forwarded from write 13, the merged partial
+write of its line that the flush kept for it). It passes with the rules of
+the tree. The minimal build passes with both, because no partial write
+forwards there.
+
 The halt and settle cases of ``tb_train`` and ``tb_drift`` were run, at
 seed 1, on the RTL before the halt change with only its new ports added
 (``halt`` unused, ``trn_settle`` taken from TRN_WAIT1) and with the
@@ -1025,7 +1034,12 @@ events seen since then: the accepted column command, the forward,
 ``rd_done_valid``, ``rmw_done_valid``, ``rd_fail_valid``, the rollbacks of
 the unit interfaces, section 12, and the retirement of a write entry. A
 read entry is followed from its insert to ``rd_done_valid`` and a write
-entry from its insert to its retirement. A scrub inserted while a write of
+entry from its insert to its retirement. A write that retires after its
+column command hides the older writes of its line, which then count for no
+read as a forward source or as an older write. A write that the halt flush
+drops unwritten hides none, because a read inserted before it still
+forwards from the youngest write older than the read (interface
+specification, sections 6.3 and 8.6). A scrub inserted while a write of
 its line is queued, that is live and not retiring in that clock, is
 dropped and takes no entry. The rollback selection follows the table of
 the unit interfaces, section 12, with the issue time taken from the slot

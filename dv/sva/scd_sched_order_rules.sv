@@ -354,6 +354,17 @@ module scd_sched_order_rules #(
     end
   end
 
+  // The halt flush also drops writes that were never written, among them
+  // writes younger than a read that waits for a forward. Only a write freed
+  // after its column command hides the older writes of its line, so that
+  // such a read still forwards from the youngest write older than itself.
+  logic [NW-1:0] retire_written;
+
+  always_comb begin
+    for (int e = 0; e < NW; e++)
+    retire_written[e] = wr_retire[e] && (wr_written[e] || write_take[e]);
+  end
+
   // ==========================================================================
   // DFI update hold
   // ==========================================================================
@@ -457,9 +468,9 @@ module scd_sched_order_rules #(
         if (rd_done_valid && (rd_done_entry == IW'(e))) rd_live[e] <= 1'b0;
         for (int r = 0; r < NR; r++) if (ins_read && (rd_slot == IW'(r))) rd_before[e][r] <= 1'b0;
         for (int w = 0; w < NW; w++) begin
-          if (wr_retire[w]) begin
-            rd_older_writes[e][w] <= 1'b0;
-            // a retired write hides every older write of its line
+          if (wr_retire[w]) rd_older_writes[e][w] <= 1'b0;
+          // a written write hides every older write of its line
+          if (retire_written[w]) begin
             for (int o = 0; o < NW; o++) begin
               if (wr_prior[w][o]) begin
                 rd_older_writes[e][o] <= 1'b0;
@@ -537,7 +548,7 @@ module scd_sched_order_rules #(
           wr_wait[e] <= '0;
         end
         if (wr_retire[e]) wr_valid[e] <= 1'b0;
-        for (int w = 0; w < NW; w++) if (wr_retire[w] && wr_prior[w][e]) wr_superseded[e] <= 1'b1;
+        for (int w = 0; w < NW; w++) if (retire_written[w] && wr_prior[w][e]) wr_superseded[e] <= 1'b1;
         for (int r = 0; r < NR; r++) begin
           if ((rd_done_valid && (rd_done_entry == IW'(r))) || (fwd_take && (fwd_rd_entry == IW'(r))))
             wr_older_reads[e][r] <= 1'b0;
