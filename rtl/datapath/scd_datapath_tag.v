@@ -704,7 +704,11 @@ module scd_datapath_tag #(
   end
 
   assign rd_timing_err = rd_fault_valid;
-  assign rd_inflight   = issue_valid || (rel_ptr_reg != tail_ptr_reg);
+
+  // A read counts from its clock on the slot bus, because the halt tests
+  // rd_inflight in the first clock of its freeze, before a read placed just
+  // ahead of the freeze reaches the issue stage.
+  assign rd_inflight = cap_valid || issue_valid || (rel_ptr_reg != tail_ptr_reg);
 
   // ==========================================================================
   // Record room

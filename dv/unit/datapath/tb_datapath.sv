@@ -1647,6 +1647,79 @@ module tb_datapath;
     $display("read fail race: read and rmw with the line around the report checked");
   endtask
 
+  // ==========================================================================
+  // Outstanding reads from the slot bus on
+  // ==========================================================================
+  // The halt checks rd_inflight in the first clock of its freeze, while a
+  // read placed in the clock before is on the slot bus. rd_inflight must be
+  // high from that clock until the read's words have arrived, for a read and
+  // a merge read in every phase.
+  task automatic test_read_inflight();
+    int base;
+    int words_in;
+    line_t line;
+    cfg_feat = '0;
+    cfg_feat[`SCD_FEAT_ECC] = 1'b1;
+    cfg_err = '0;
+    fault_seen.delete();
+    wait_idle("read inflight");
+    for (int phase = 0; phase < 4; phase++) begin
+      string what = $sformatf("read inflight, phase %0d", phase);
+      int entry = 20 + phase;
+      int rmw_entry = 30 + phase;
+
+      // Read entry
+      info_write(0, entry, 3, entry[5:0], {$urandom(), 2'b00});
+      line = random_line();
+      @(posedge clk);
+      base = cyc + 3;
+      plan_slot(base, phase[0] ? `SCD_CMD_RDA : `SCD_CMD_RD, phase, 0, `SCD_SRC_SCHED,
+                {1'b0, entry[5:0]});
+      plan_line(first_ck(base, phase, 0), line, '0);
+      expect_rret(rret_at(first_ck(base, phase, 0)), 3, entry[5:0], entry, line, 0);
+      words_in = arrival(base, phase, 0);
+      wait_until(base - 1);
+      if (rd_inflight) fail({what, ": rd_inflight high before the slot"});
+      while (cyc < words_in) begin
+        step();
+        if (!rd_inflight)
+          fail($sformatf("%s: rd_inflight low %0d clocks after the slot", what, cyc - base));
+      end
+      drain(what);
+      wait_idle(what);
+
+      // Merge read of a read-modify-write, one clock after its new line
+      info_write(1, rmw_entry, 2, 0, {$urandom(), 2'b10});
+      line = random_line();
+      @(posedge clk);
+      base = cyc + 3;
+      plan_wdb(base - 1, rmw_entry, random_line(), random_mask());
+      plan_slot(base, `SCD_CMD_RD, phase, 0, `SCD_SRC_SCHED, {1'b1, rmw_entry[5:0]});
+      plan_line(first_ck(base, phase, 0), line, '0);
+      words_in = arrival(base, phase, 0);
+      wait_until(base - 1);
+      if (rd_inflight) fail({what, ", merge: rd_inflight high before the slot"});
+      while (cyc < words_in) begin
+        step();
+        if (!rd_inflight)
+          fail($sformatf("%s, merge: rd_inflight low %0d clocks after the slot", what,
+                         cyc - base));
+      end
+      wait_rmw(rmw_entry, 1, {what, ", merge"});
+      model_data[rmw_entry] = merge(line, model_data[rmw_entry], model_mask[rmw_entry]);
+      model_mask[rmw_entry] = '1;
+      model_poison[rmw_entry] = 0;
+      @(posedge clk);
+      base = cyc + 2;
+      plan_write(base, rmw_entry, 0);
+      wait_until(base + 4);
+      drain({what, ", merge write"});
+      wait_idle(what);
+    end
+    check_fault("read inflight", 0, RDF_MISSING, 7'd0);
+    $display("read inflight: read and merge read from the slot clock checked");
+  endtask
+
   task automatic test_maint_read();
     int base;
     line_t line = random_line();
@@ -2152,6 +2225,7 @@ module tb_datapath;
     test_read_records();
     test_read_fail();
     test_read_fail_race();
+    test_read_inflight();
     test_maint_read();
     test_rmw();
     test_forward();
