@@ -1301,13 +1301,15 @@ Software ends a recovery that cannot complete by halting the channel. A
 write of 1 to CTRL.ABANDON after initialization halts it, and a write of 1
 to CTRL.INIT_START after initialization halts it and then initializes the
 devices again. STATUS.HALTED is set from the write until the initialization
-restarts. Placement from the queues is frozen at once. Once no read is
+restarts. Placement from the queues is frozen from the second clock after
+the APB access phase of the write, so a command can still be placed in the
+clock after it. Once no read is
 outstanding on the data bus and the alert recovery has no command waiting
 to be placed, the alert recovery is ended without a rollback, the queues
 are flushed as the table below gives, and no command of any source reaches
 the devices until the restart. Refresh stops as well, so the memory content
-is lost. A read whose DRAM read was placed before the halt write ends as
-usual, no read is placed after that write, and every other read that is
+is lost. A read whose DRAM read was placed before the freeze ends as
+usual, no read is placed after it, and every other read that is
 not forwarded ends with SLVERR as the table below gives. A read recovery that runs at the halt completes after the
 restart.
 

@@ -550,8 +550,9 @@ The error unit discards reads with the one-clock event
 ``rd_discard_valid``, for every outstanding read when ``rd_discard_all`` is
 set and otherwise for those with an issue time at or after
 ``rd_discard_since``. A read is outstanding from the clock after its
-command is on the slot bus until its line is released or dropped, and
-``rd_inflight`` is high while any read is outstanding. While ``rd_quiet``
+command is on the slot bus until its line is released or dropped.
+``rd_inflight`` is high while a read command is on the slot bus or any
+read is outstanding. While ``rd_quiet``
 is high a word with no outstanding read is dropped without a fault.
 
 A completed line is released in the first clock in which ``err_now`` minus
