@@ -55,6 +55,15 @@ First release of Scolecite-DMC, a DDR4-3200 memory controller for one
 - Drift holds its RDOFS copies at 0 while training is not done, and a
   training start with no rank or no step enabled clears RDOFS and PROBE
   like any other run.
+- A late miss of the bus direction takes the next activate ahead of every
+  request that is not late, so a late merge read no longer waits behind
+  activates of younger reads to other banks.
+- The halt waits for a read placed in the last clock before the freeze, so
+  no entry ends twice.
+- TRN_CFG0.SAMPLES resets to 15.
+- Synthesis keeps each synchronous reset as a gate of its own ahead of its
+  flop, so the mapped netlist leaves a reset from X with every control
+  output known.
 
 ### Features
 
