@@ -4,13 +4,17 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Resets are not buffered until placement, so only data pins are timed here
+# Resets are not buffered until placement, so only data pins are timed here.
+# The reset net reaches tens of thousands of reset gates, and its slew is
+# kept out of the data paths as well.
 set_false_path -from [get_ports rst_n]
+set_disable_timing [get_pins -of_objects [get_nets rst_n] -filter "direction == input"]
 
-# High-fanout nets are buffered as the flow does after placement. Unbuffered,
-# one inverter driving a few hundred pins takes 2 ns and hides the real paths.
+# High-fanout nets are buffered as the flow does before placement. The kept
+# reset gates leave the reset and clear nets to this step, because ABC does
+# not see their loads.
 source $::env(PLATFORM_DIR)/setRC.tcl
-repair_design -max_wire_length 0
+repair_design -pre_placement
 
 set group_limit    10
 set endpoint_limit 200000
