@@ -241,15 +241,20 @@ the maintenance bank group input to `act_accept` missed by 101.5 ps
 | scd_scrub | 2,428 | +715.7 / +867.2 | +1,977.6 / +2,248.5 |
 
 `make synth` of the whole design at full size (two ranks, 64 read and 48
-write entries) on the same earlier tree (NUM_CORES=4, 29 minutes of synthesis
-at 3.7 GB) gives 854,958 standard cells and 72 RAM macros (122,249.3 um2)
-with +351.9 ps of setup slack at the slow corner, above the 250 ps margin,
-and +964.3 ps at the fast corner, and +35.9 ps and +14.9 ps of hold. Its
-worst path (45 levels) runs from the walk pointer of the read tag records
-through the walk into the read done flag of the data path's output stage,
-and the next from the redo queue of `scd_init` into the bank timers
-(+405.6 ps, 42 levels). Each module above 2,000 gate equivalents is mapped
-on its own. `doc/implementation.rst`, section 4, gives the paths.
+write entries) on this release's flow, with the reset gates of
+`doc/implementation.rst`, section 4, and on the RTL before the data path's
+read count change (NUM_CORES=4, 31 minutes of synthesis at 4.2 GB), gives
+926,699 standard cells and 72 RAM macros. Its reset from X passes: every
+control output is known after reset. The timing step ignores the reset
+net, which is buffered at placement, and buffers the other high-fanout
+nets as the flow does before placement (1,021,249 cells, 137,849.8 um2
+with the macros). It gives +20.1 ps of setup slack at the slow corner,
+below the 250 ps margin, and +958.5 ps at the fast corner, with +35.9 ps
+and +23.3 ps of hold. The worst path (61 levels, 19 of them buffers of
+that step) runs from the redo queue of `scd_init` into the bank timers,
+and the next from the read tag records of the data path (+79.9 ps). The
+earlier tree gave +351.9 ps, with ABC's own buffering and without the
+reset gates; no run separates the two changes.
 
 ### Layout
 
