@@ -274,7 +274,16 @@ rd_persistent            both     every word of one rank lost
 rd_fault_drain           both     a read fault during a write drain
 rd_fault_rmw             default  a lost word of a read-modify-write read
 rd_and_alert             default  a read fault and a parity error together
-train_accuracy           both     trained delays against planted eyes
+train_accuracy           both     trained delays against planted eyes at
+                                  the reset settings of TRN_CFG0, one run
+                                  on two ranks and one on rank 0, each
+                                  judged on its own
+train_accuracy_seeds     default  two runs at LAST 47 at seeds of the
+                                  default build where 7 samples a tap
+                                  leave a lane failing
+train_accuracy_sweep     default  training runs at the reset settings,
+                                  counting the runs below the accuracy
+                                  target (long list, outside CI)
 train_fail_windows       both     every failure code of a deskew sweep
 drift_ramp               default  drift tracking under traffic
 drift_self_refresh       default  self-refresh during drift measurements

@@ -34,6 +34,7 @@
   localparam int FAIL_RAGGED  = 2;
   localparam int FAIL_ISLANDS = 3;
   localparam int FAIL_EDGE    = 4;
+  localparam int FAIL_NARROW  = 5;
 
   // Row used by the training writes, away from every traffic region
   localparam int TRAIN_ROW   = 18'h0FFF0;
@@ -151,83 +152,218 @@
   endfunction
 
   // ==========================================================================
+  // Training accuracy runs
+  // ==========================================================================
+  // A run plants fresh eyes, trains every step of its ranks at boot with 10
+  // percent of the training samples flipped and compares every delay with
+  // its planted centre (the rising CK edge for write leveling). TRN_CFG0
+  // keeps its reset value unless the run sets LAST (last >= 0) or the
+  // command line gives +trn_samples=<n>. The eyes are planted for the LAST
+  // that the controller sweeps. A seed other than 0 reseeds the generator
+  // just before planting, so that a run of a sweep can be repeated alone.
+  typedef struct packed {
+    int taps;
+    int taps_ok;
+    int vrefs;
+    int vrefs_ok;
+  } train_score_t;
+
+  // at least 98 percent of the delays within 2 taps, every device within one step
+  function automatic bit train_score_met(train_score_t score);
+    return 100 * score.taps_ok >= 98 * score.taps && score.vrefs_ok == score.vrefs;
+  endfunction
+
+  function automatic string trn_code_name(int code);
+    case (code)
+      FAIL_NONE:    return "NONE";
+      FAIL_RAGGED:  return "RAGGED";
+      FAIL_ISLANDS: return "ISLANDS";
+      FAIL_EDGE:    return "EDGE";
+      FAIL_NARROW:  return "NARROW";
+      default:      return $sformatf("%0d", code);
+    endcase
+  endfunction
+
+  task automatic train_accuracy_run(input string run, input int ranks, input int last, input int unsigned seed,
+                                    output train_score_t score);
+    scd_tb_eye eye;
+    bit [31:0] cfg0, written;
+    int samples;
+    string steps[4];
+    string names[4];
+    string verdict;
+    eye = scd_tb_eye::get();
+    steps = '{"WLVL", "GATE", "DESKEW", "VREF"};
+    names = '{"WLVL", "GATE", "WDQ", "VREF"};
+    env.watchdog = env.cycle + 2500000;
+
+    env.cfg.enable_build_features();
+    env.cfg.two_ranks = ranks == 2;
+    env.cfg.mirror    = ranks == 2;
+    env.cfg.update_derived();
+    eye.enable    = 1;
+    eye.noise_pct = 10;
+    eye.clear_taps();
+    apply_reset(16);
+    fw_program();
+
+    // TRN_CFG0
+    u_apb.read(TRN_CFG0, cfg0);
+    written = cfg0;
+    if (last >= 0) written[23:16] = 8'(last);
+    if ($value$plusargs("trn_samples=%d", samples)) written[3:0] = 4'(samples);
+    if (written != cfg0) u_apb.write(TRN_CFG0, written);
+    u_apb.write(TRN_CFG2, TRAIN_ROW);
+
+    // eyes
+    if (seed != 0) void'($urandom(seed));
+    eye.last_tap = written[23:16];
+    eye.plant(env.cfg.mr[0][6][5:0]);
+    eye.train_samples = 0;
+    eye.noise_flips   = 0;
+
+    // boot training
+    u_apb.write(TRN_CTRL, (4'hF << 2) | (ranks == 2 ? 3 : 1));
+    fw_init();
+    wait_train_done(2000000);
+    env.note($sformatf("%s: TRN_CFG0 0x%08h (SAMPLES %0d, RETRY %0d, MIN_WIDTH %0d, LAST %0d, TOGGLE %0d), ranks %0d, %0d training samples, %0d flipped",
+                       run, written, written[3:0], written[7:4], written[15:8], written[23:16], written[27:24], ranks,
+                       eye.train_samples, eye.noise_flips));
+
+    // result codes of every step
+    for (int r = 0; r < ranks; r++)
+      for (int s = 0; s < 4; s++) begin
+        bit [31:0] codes;
+        u_apb.read(fail_addr(r, s), codes);
+        for (int l = 0; l < LANES; l++)
+          if (codes[3*l +: 3] != 0)
+            $display("%s: rank %0d lane %0d %s ends with code %s", run, r, l, steps[s], trn_code_name(codes[3*l +: 3]));
+      end
+
+    // delays against the planted centres
+    score = '{default: 0};
+    for (int r = 0; r < ranks; r++)
+      for (int l = 0; l < LANES; l++) begin
+        int got[4], want[4];
+        got[0]  = eye.wlvl[r][l];
+        want[0] = eye.wl_edge[r][l];
+        got[1]  = eye.gate[r][l];
+        want[1] = eye.gate_centre[r][l];
+        got[2]  = eye.wdq[r][l];
+        want[2] = eye.wr_centre[r][l];
+        got[3]  = dram.mr[r][l][6][5:0];
+        want[3] = eye.vref_centre[r][l];
+        for (int k = 0; k < 3; k++) begin
+          score.taps++;
+          if (iabs(got[k] - want[k]) <= 2) score.taps_ok++;
+          else $display("MISS %s: rank %0d lane %0d %s tap %0d, planted %0d", run, r, l, names[k], got[k], want[k]);
+        end
+        score.vrefs++;
+        if (iabs(got[3] - want[3]) <= 1) score.vrefs_ok++;
+        else $display("MISS %s: rank %0d device %0d VREFDQ %0d, planted %0d", run, r, l, got[3], want[3]);
+        for (int b = 0; b < 8; b++) begin
+          score.taps++;
+          if (iabs(eye.rdq[r][l][b] - eye.rd_centre[r][l][b]) <= 2) score.taps_ok++;
+          else $display("MISS %s: rank %0d lane %0d bit %0d RDQ tap %0d, planted %0d", run, r, l, b,
+                        eye.rdq[r][l][b], eye.rd_centre[r][l][b]);
+        end
+        if (eye.rdofs[r][l] != 0 || eye.probe[r][l] != 0)
+          env.error($sformatf("%s: rank %0d lane %0d RDOFS %0d and PROBE %0d after training, both should be 0",
+                              run, r, l, eye.rdofs[r][l], eye.probe[r][l]));
+      end
+    verdict = train_score_met(score) ? "" : ", below the target";
+    $display("RUN %s: %0d of %0d delays within 2 taps (%0.2f percent), %0d of %0d devices within one VREFDQ step%s",
+             run, score.taps_ok, score.taps, 100.0 * real'(score.taps_ok) / real'(score.taps), score.vrefs_ok,
+             score.vrefs, verdict);
+  endtask
+
+  // ==========================================================================
   // Test: training accuracy under noise
   // ==========================================================================
-  // Eyes are planted afresh for each of three plants, and both ranks are
-  // trained with 10 percent of the samples flipped. Every delay is compared
-  // with its planted centre (the rising CK edge for write leveling).
+  // Two runs at the reset settings of TRN_CFG0, the first on both ranks and
+  // the second on rank 0, each judged on its own and followed by traffic
+  // over the trained channel.
   task automatic test_train_accuracy();
     scd_tb_eye eye;
-    int taps, taps_ok, vrefs, vrefs_ok;
-    real tap_pct, vref_pct;
     eye = scd_tb_eye::get();
-    env.watchdog = 3000000;
-    taps = 0;
-    taps_ok = 0;
-    vrefs = 0;
-    vrefs_ok = 0;
-    for (int plant = 0; plant < 3; plant++) begin
-      bit [31:0] v;
-      env.cfg.enable_build_features();
-      env.cfg.two_ranks = 1;
-      env.cfg.mirror    = 1;
-      eye.enable    = 1;
-      eye.noise_pct = 10;
-      eye.clear_taps();
-      eye.plant(env.cfg.mr[0][6][5:0]);
-      bring_up_trained(3, 4'hF, 32'h023F0437);
-      for (int r = 0; r < 2; r++) begin
-        for (int l = 0; l < LANES; l++) begin
-          int got[4], want[4];
-          string names[4];
-          names = '{"WLVL", "GATE", "WDQ", "VREF"};
-          got[0]  = eye.wlvl[r][l];
-          want[0] = eye.wl_edge[r][l];
-          got[1]  = eye.gate[r][l];
-          want[1] = eye.gate_centre[r][l];
-          got[2]  = eye.wdq[r][l];
-          want[2] = eye.wr_centre[r][l];
-          got[3]  = dram.mr[r][l][6][5:0];
-          want[3] = eye.vref_centre[r][l];
-          for (int k = 0; k < 3; k++) begin
-            taps++;
-            if (iabs(got[k] - want[k]) <= 2) taps_ok++;
-            else $display("MISS plant %0d rank %0d lane %0d %s tap %0d, planted %0d", plant, r, l, names[k], got[k], want[k]);
-          end
-          vrefs++;
-          if (iabs(got[3] - want[3]) <= 1) vrefs_ok++;
-          else $display("MISS plant %0d rank %0d device %0d VREFDQ %0d, planted %0d", plant, r, l, got[3], want[3]);
-          for (int b = 0; b < 8; b++) begin
-            taps++;
-            if (iabs(eye.rdq[r][l][b] - eye.rd_centre[r][l][b]) <= 2) taps_ok++;
-            else $display("MISS plant %0d rank %0d lane %0d bit %0d RDQ tap %0d, planted %0d", plant, r, l, b,
-                          eye.rdq[r][l][b], eye.rd_centre[r][l][b]);
-          end
-          if (eye.rdofs[r][l] != 0 || eye.probe[r][l] != 0)
-            env.error($sformatf("rank %0d lane %0d: RDOFS %0d and PROBE %0d after training, both should be 0",
-                                r, l, eye.rdofs[r][l], eye.probe[r][l]));
-        end
-      end
-      env.note($sformatf("plant %0d: %0d training samples, %0d flipped by noise", plant, eye.train_samples, eye.noise_flips));
+    for (int run = 0; run < 2; run++) begin
+      train_score_t score;
+      int ranks;
+      ranks = 2 - run;
+      train_accuracy_run($sformatf("run %0d", run), ranks, -1, 0, score);
 
       // traffic over the trained channel: every sample inside the eyes
       eye.data_samples = 0;
       eye.data_misses  = 0;
       // no request was open during training, so the progress watchdog starts here
       env.last_progress = env.cycle;
-      run_random(60, 50, 3, 1, 0, 10);
+      run_random(60, 50, 3, ranks == 2, 0, 10);
       drain();
       settle(64);
       if (eye.data_misses != 0)
-        env.error($sformatf("plant %0d: %0d of %0d data samples fell outside the trained eyes", plant,
+        env.error($sformatf("run %0d: %0d of %0d data samples fell outside the trained eyes", run,
                             eye.data_misses, eye.data_samples));
+
+      print_target($sformatf("train_delay_within_2_taps_%0drank", ranks),
+                   100.0 * real'(score.taps_ok) / real'(score.taps), "percent", ">=", 98.0,
+                   $sformatf(" (%0d of %0d delays, 10 percent noise, test train_accuracy)", score.taps_ok, score.taps));
+      print_target($sformatf("train_vrefdq_within_1_step_%0drank", ranks),
+                   100.0 * real'(score.vrefs_ok) / real'(score.vrefs), "percent", ">=", 100.0,
+                   $sformatf(" (%0d of %0d devices, test train_accuracy)", score.vrefs_ok, score.vrefs));
     end
-    tap_pct  = 100.0 * real'(taps_ok) / real'(taps);
-    vref_pct = 100.0 * real'(vrefs_ok) / real'(vrefs);
-    print_target("train_delay_within_2_taps", tap_pct, "percent", ">=", 98.0,
-                 $sformatf(" (%0d of %0d delays, 10 percent noise, test train_accuracy)", taps_ok, taps));
-    print_target("train_vrefdq_within_1_step", vref_pct, "percent", ">=", 98.0,
-                 $sformatf(" (%0d of %0d devices, test train_accuracy)", vrefs_ok, vrefs));
+  endtask
+
+  // ==========================================================================
+  // Test: training accuracy at fixed seeds
+  // ==========================================================================
+  // Two runs at LAST 47 with the other TRN_CFG0 fields at reset, one on
+  // rank 0 and one on both ranks. At 7 samples a tap, DESKEW of rank 0 lane
+  // 2 fails in every sweep of both runs, and VREF then fails on that lane.
+  // A seed trains differently as the first boot of a simulation than after
+  // an earlier run, so seed 7000 must stay the first run.
+  task automatic test_train_accuracy_seeds();
+    int unsigned seeds[2] = '{7000, 4009};
+    int ranks[2] = '{1, 2};
+    string below;
+    below = "";
+    for (int k = 0; k < 2; k++) begin
+      train_score_t score;
+      train_accuracy_run($sformatf("seed %0d", seeds[k]), ranks[k], 47, seeds[k], score);
+      if (!train_score_met(score)) below = {below, $sformatf(" %0d", seeds[k])};
+    end
+    if (below != "") env.error($sformatf("runs below the accuracy target, seeds%s", below));
+  endtask
+
+  // ==========================================================================
+  // Test: training accuracy sweep
+  // ==========================================================================
+  // +train_runs=<n> runs (4) on +train_ranks=<r> ranks (2), run k reseeded
+  // with 1000 * seed + k. +trn_last=<n> sets LAST. The figure is the count
+  // of runs below the target.
+  task automatic test_train_accuracy_sweep();
+    int runs, ranks, last, below;
+    string seeds;
+    if (!$value$plusargs("train_runs=%d", runs)) runs = 4;
+    if (!$value$plusargs("train_ranks=%d", ranks)) ranks = 2;
+    if (!$value$plusargs("trn_last=%d", last)) last = -1;
+    below = 0;
+    seeds = "";
+    for (int k = 0; k < runs; k++) begin
+      train_score_t score;
+      int unsigned seed;
+      seed = 1000 * env.seed + k;
+      train_accuracy_run($sformatf("run %0d seed %0d", k, seed), ranks, last, seed, score);
+      if (!train_score_met(score)) begin
+        below++;
+        seeds = {seeds, $sformatf(" %0d", seed)};
+      end
+    end
+    if (below != 0) begin
+      env.target_misses = {env.target_misses, " train_accuracy_sweep"};
+      seeds = {" MISS at seeds", seeds};
+    end
+    $display("TARGET train_accuracy_sweep %0d of %0d runs below the target (target 0) seeds %0d to %0d, ranks %0d%s",
+             below, runs, 1000 * env.seed, 1000 * env.seed + runs - 1, ranks, seeds);
   endtask
 
   // ==========================================================================
@@ -1218,6 +1354,8 @@
   // Test registration
   // ==========================================================================
   `SCD_TB_TEST(train_accuracy,     test_train_accuracy())
+  `SCD_TB_TEST(train_accuracy_seeds, test_train_accuracy_seeds())
+  `SCD_TB_TEST(train_accuracy_sweep, test_train_accuracy_sweep())
   `SCD_TB_TEST(train_fail_windows, test_train_fail_windows())
   `SCD_TB_TEST(drift_ramp,         test_drift_ramp())
   `SCD_TB_TEST(drift_self_refresh, test_drift_self_refresh())
