@@ -158,6 +158,14 @@ multiplexer. ``make synth`` runs the reset check of section 8.2 on its
 netlist. The gate adds one cell delay on the input of each such flop. The
 figures below were taken before this change.
 
+ABC does not see the loads of the reset gates, so the reset net and the
+nets of clears that Yosys takes as synchronous resets leave synthesis
+unbuffered. The timing repair of the flow's floorplan step, which sizes
+and swaps but does not buffer, therefore starts far below zero (-6.3 ns
+in ``scd_regs``, -9.4 ns in ``scd_dfi``) and works through every failing
+endpoint before placement buffers those nets. It took 8 minutes in
+``scd_regs``. The layouts close after placement (README, Layout).
+
 Each unit below was synthesized alone at full size on ASAP7 at 2,500 ps
 with ``make synth SYNTH_TOP=<unit> NUM_CORES=1``, before placement, on the
 release tree. Every port has 30 % of the period as input and output delay.
