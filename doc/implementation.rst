@@ -1098,8 +1098,9 @@ on four threads, was stopped by the out-of-memory killer at 20 % of its
 first iteration with no violation and 9.9 GB. The second, resumed from
 the global route on two threads, was stopped at 50 % of its first
 iteration with 2,166 violations and 11.0 GB, to free memory for other
-runs of the shared machine. The unit is a layout miss after these two
-runs.
+runs of the shared machine. A later run at ``RANKS 1``, with six threads
+and the reset gates of section 4, passed every check of section 8.2, and
+the README gives its figures.
 
 8.5 Netlist Simulation
 ----------------------
