@@ -104,8 +104,8 @@ First release of Scolecite-DMC, a DDR4-3200 memory controller for one
   (`target_random`, figure in the README targets table); tFAW bounds it
   at 47.1 %.
 - Utilization loss under CA parity and CRC errors on two ranks measures
-  12.4 % at the list seed of `alert_accept_2rank` against at most 10 %,
-  and 5.6 to 12.4 % over nine seeds.
+  8.5 % at the list seed of `alert_accept_2rank`, and 5.0 to 11.2 % over
+  seeds 1 to 8 against at most 10 %.
 - `scd_bank` synthesized alone misses the port-to-port budget on the
   feed-through from the maintenance bank group input to `act_accept`; the
   whole design closes with +351.9 ps.

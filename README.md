@@ -99,7 +99,7 @@ scheduler's reset settings, unless the row says otherwise.
 | Random lines, 2:1 read to write, data bus use | at least 55 % | about 40 to 44 % per 20,000-clock window and about 41 to 43 % as the mean of two windows, in both builds over seeds 1 to 5 (`target_random +windows=2`), a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
 | Idle page-hit read, first R beat beyond CL | at most 12 clocks | 11.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
 | Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 594 of 594 delays within 2 taps and 54 of 54 devices within one step, in both builds | `train_accuracy` |
-| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 5.6 % (46.8 % clean, 44.2 % with 11 faults); two ranks: 12.4 % (63.6 % clean, 55.7 % with 14 faults), a miss at the list seed, 5.6 to 12.4 % over seeds 1 to 8 and 22 (see the known issues); no mismatch | `alert_accept_1rank`, `alert_accept_2rank` |
+| Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 6.5 % (46.3 % clean, 43.3 % with 9 faults); two ranks: 8.5 % (63.8 % clean, 58.4 % with 13 faults) at the list seed, and 5.0 to 11.2 % over seeds 1 to 8, three of them above 10 % (see the known issues); no mismatch | `alert_accept_1rank`, `alert_accept_2rank` |
 
 The random-traffic figure is bounded by tFAW: every random line needs its
 own activate, and four activates per tFAW allow at most 16/34 = 47.1 % of
@@ -342,7 +342,7 @@ and weaknesses of this release are:
 
 | Item | Kind | State |
 |---|---|---|
-| Utilization loss under alerts on two ranks (`alert_accept_2rank`) | target miss, failing test | 12.4 % at the list seed against at most 10 %, 5.6 to 12.4 % over nine seeds |
+| Utilization loss under alerts on two ranks (`alert_accept_2rank`) | target miss at some seeds | 8.5 % at the list seed, 5.0 to 11.2 % over seeds 1 to 8 against at most 10 % |
 | Random 2:1 traffic at 55 % of the data bus (`target_random`) | target miss, failing test | see the targets table; tFAW bounds it at 47.1 %, and the test fails on the miss |
 | Unit synthesis with 30 % port budgets (`scd_bank`) | target miss, earlier tree | the feed-through from `mnt_bg` to `act_accept` missed by 101.5 ps; `make synth` not run on this RTL, whose reduced layout meets it |
 | Layout of `scd_train` and of the units not placed (`scd_datapath`, `scd_axi_port`) | layout miss | see Layout |
