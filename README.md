@@ -262,53 +262,60 @@ Every layout takes its port delays (30 % of the period as maximum, 50 ps
 on inputs and -20 ps on outputs as minimum) against the clock at the
 first flop of the unit in name order, the same rule for every unit
 (`doc/implementation.rst`, section 8.1.1). With that port model `make pnr
-PNR_TOP=<unit>` has taken eleven units to a routed layout that passes
+PNR_TOP=<unit>` has taken twelve units to a routed layout that passes
 every check (every net routed, no DRC violation, setup and hold met at
 both corners with extracted parasitics, every output known after a reset
-from X of the routed netlist), eight at full size and `scd_bank`,
-`scd_err` and `scd_sched` at a reduced size. All eleven are on the RTL of
-this release. The worst setup slack of a unit is often that of a path from an
-input straight to an output, so the worst input-to-register slack is
-given beside it.
+from X of the routed netlist). Units above 40,000 cells are laid out at
+the reduced size that the table gives. `scd_train` has no parameter that
+brings it under 40,000 cells and is laid out whole at one rank. The worst setup slack of a unit is
+often that of a path from an input straight to an output, so the worst
+input-to-register slack is given beside it.
+
+The ten units of the table below were laid out on this release's RTL
+and flow, with the reset gates of `doc/implementation.rst`, section 4, one
+run each (NUM_CORES=6, on the shared machine).
 
 | Unit | Cells | Area (um2) | Utilization | Setup WC / BC (ps) | Input to register WC (ps) | Hold WC / BC (ps) | DRC | Target |
 |---|---|---|---|---|---|---|---|---|
-| scd_refresh_pm | 2,942 | 343.2 | 41.0 % | +94.4 / +572.9 | +478.2 | +73.3 / +46.6 | 0 | `make pnr PNR_TOP=scd_refresh_pm` |
-| scd_ecc_log | 2,842 | 388.0 | 40.7 % | +277.1 / +652.9 | +877.9 | +96.6 / +45.7 | 0 | `make pnr PNR_TOP=scd_ecc_log` |
-| scd_scrub | 2,590 | 287.6 | 42.7 % | +595.6 / +819.3 | +1,131.7 | +98.9 / +43.8 | 0 | `make pnr PNR_TOP=scd_scrub` |
-| scd_init | 3,801 | 463.9 | 43.1 % | +575.9 / +804.1 | +909.5 | +77.4 / +46.9 | 0 | `make pnr PNR_TOP=scd_init` |
-| scd_drift | 11,672 | 1,516.5 | 41.0 % | +230.6 / +621.5 | +793.4 | +74.7 / +37.7 | 0 | `make pnr PNR_TOP=scd_drift` |
-| scd_arb_map | 19,258 | 2,095.2 | 22.2 % | +34.4 / +559.9 | +71.4 | +66.1 / +36.4 | 0 | `make pnr PNR_TOP=scd_arb_map` |
-| scd_regs | 18,288 | 2,370.0 | 42.3 % | +486.6 / +836.1 | +486.6 | +42.3 / +35.9 | 0 | `make pnr PNR_TOP=scd_regs` |
-| scd_dfi (15 RAM macros, 1,532.2 um2) | 25,861 | 3,799.5 | 43.0 % | +439.1 / +1,075.1 | +439.1 | +36.9 / +28.3 | 0 | `make pnr PNR_TOP=scd_dfi` |
+| scd_refresh_pm | 3,022 | 349.8 | 41.0 % | +157.5 / +615.1 | +386.9 | +99.7 / +44.4 | 0 | `make pnr PNR_TOP=scd_refresh_pm` |
+| scd_ecc_log | 2,917 | 393.1 | 41.1 % | +307.9 / +670.6 | +826.6 | +102.4 / +44.2 | 0 | `make pnr PNR_TOP=scd_ecc_log` |
+| scd_scrub | 2,573 | 291.5 | 43.8 % | +589.8 / +812.6 | +1,121.5 | +105.4 / +35.0 | 0 | `make pnr PNR_TOP=scd_scrub` |
+| scd_init | 3,817 | 468.8 | 43.1 % | +589.1 / +810.1 | +894.4 | +79.8 / +46.1 | 0 | `make pnr PNR_TOP=scd_init` |
+| scd_drift | 12,630 | 1,596.2 | 42.0 % | +250.5 / +645.0 | +702.9 | +74.6 / +37.7 | 0 | `make pnr PNR_TOP=scd_drift` |
+| scd_arb_map | 22,015 | 2,295.9 | 24.3 % | +72.9 / +577.9 | +106.3 | +100.8 / +48.6 | 0 | `make pnr PNR_TOP=scd_arb_map` |
+| scd_regs | 18,183 | 2,373.1 | 42.6 % | +441.2 / +818.6 | +441.2 | +42.3 / +35.9 | 0 | `make pnr PNR_TOP=scd_regs` |
+| scd_dfi (15 RAM macros, 1,532.2 um2) | 26,554 | 3,906.0 | 43.2 % | +364.5 / +1,115.3 | +364.5 | +34.2 / +35.9 | 0 | `make pnr PNR_TOP=scd_dfi` |
+| scd_sched, reduced (`RANKS 1 BANKS_PER_GROUP 2 RD_ENTRIES 16 WR_ENTRIES 8`) | 31,538 | 4,084.1 | 40.2 % | +80.6 / +796.9 | +80.6 | +68.1 / +40.9 | 0 | `make pnr PNR_TOP=scd_sched PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2 RD_ENTRIES 16 WR_ENTRIES 8"` |
+| scd_train, reduced (`RANKS 1`) | 45,438 | 5,839.5 | 30.9 % | +100.8 / +548.3 | +531.7 | +85.4 / +45.7 | 0 | `make pnr PNR_TOP=scd_train PNR_PARAMS="RANKS 1"` |
+
+The two units below passed on this release's RTL with the stock
+synthesis script, before the reset gates, and have not been laid out
+again with them. They are part of the whole-design netlist with the reset
+gates, which passes the reset check from X at its own ports (see
+Synthesis).
+
+| Unit | Cells | Area (um2) | Utilization | Setup WC / BC (ps) | Input to register WC (ps) | Hold WC / BC (ps) | DRC | Target |
+|---|---|---|---|---|---|---|---|---|
 | scd_bank, reduced (`RANKS 1 BANKS_PER_GROUP 2`) | 37,742 | 4,438.3 | 39.4 % | +17.7 / +536.5 | +60.4 | +74.0 / +41.9 | 0 | `make pnr PNR_TOP=scd_bank PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2"` |
 | scd_err, reduced (`RANKS 1`) | 36,778 | 4,823.3 | 38.7 % | +307.9 / +690.9 | +439.6 | +70.7 / +41.4 | 0 | `make pnr PNR_TOP=scd_err PNR_PARAMS="RANKS 1"` |
-| scd_sched, reduced (`RANKS 1 BANKS_PER_GROUP 2 RD_ENTRIES 16 WR_ENTRIES 8`) | 30,353 | 3,985.2 | 39.8 % | +81.2 / +852.5 | +81.2 | +73.6 / +34.5 | 0 | `make pnr PNR_TOP=scd_sched PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2 RD_ENTRIES 16 WR_ENTRIES 8"` |
 
 The first run of `scd_bank` on this port model failed setup at the slow
 corner by 105.1 ps, on the path from the read record input `rd_tag_one`
 to `act_accept`. The bank unit now registers the record hold, and the data
 path raises its record flags one record earlier, which costs one of the 32
-read tag records at the end of a long read round trip. The bank unit of
-this release, with the ACT-to-ACT delay of max(tRC, tRAS + tRP) and the
-timer restart after a timing load, has 10,469 more cells than the passing
-run of the release before, and its worst path is the feed-through from the maintenance bank
-input (`mnt_ba`) to `act_accept`. The units below have no passing layout with this port model and
-this RTL.
-Their earlier runs took the port delays at the clock port and are listed
-in `doc/implementation.rst`, section 8; the whole design is not laid out.
-
-| Unit | State |
-|---|---|
-| scd_train | layout miss at `RANKS 1`: two runs stopped in detailed routing for memory; a third on this release's RTL routed with setup and hold met (+108.3 / +504.9 ps setup), but its netlist fails the reset check from X (136 samples unknown) while the RTL passes it, cause not traced |
-| scd_datapath, scd_axi_port | not placed |
+read tag records at the end of a long read round trip. Its worst path is
+the feed-through from the maintenance bank input (`mnt_ba`) to
+`act_accept`. `scd_datapath` and `scd_axi_port` have no layout with this
+port model, and the whole design is not laid out. Their earlier runs, and
+those of the other units with the port delays at the clock port, are
+listed in `doc/implementation.rst`, section 8.
 
 The reset check from X (`syn/pnr_xreset.sh`) passes on the routed netlist
-of each unit in the first table. On the release before this one it passed
-on the synthesized netlist of every unit and of the whole design, where
-the R and B payload outputs of the four ports stay unknown while RVALID
-and BVALID are low. On this release the synthesized and routed netlists
-of `scd_train` fail it, as the table above gives.
+of every unit in the tables above and on the `make synth` netlist of the
+whole design with the reset gates, where the R and B payload outputs of
+the four ports stay unknown while RVALID and BVALID are low. Before the
+reset gates, the synthesized and routed netlists of `scd_train` failed it
+(136 output samples unknown after reset).
 
 ### Netlist Tests
 
