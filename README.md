@@ -108,24 +108,22 @@ cause.
 
 ### Tests and Coverage
 
-`make test` builds 15 unit testbenches and makes 207 runs of 132 top-level
+`make test` builds 15 unit testbenches and makes 214 runs of 137 top-level
 tests over both builds. On the tree of this release (`bash .ci/run`,
 CI=true, empty HOME, clean clone, pinned to two cores of the shared
-machine beside a layout, 53 min 27 s for `make test`, 3,157 CPU-seconds of
-builds and 3,196 of runs) it passed every unit test and 203 top-level
-runs. The four failing runs are listed in the known issues:
-`target_random` in both builds, which fails on its target miss,
-`alert_accept_2rank`, which misses its utilization-loss target at its list
-seed, and `gear_parity_srx` in the default build, where the DDR4 model
-rejects the gear-down entry that the parity recovery repeats
+machine beside a layout, 45 min 46 s for `make test`, 2,547 CPU-seconds of
+builds and 2,845 of runs) it passed every unit test and 211 top-level
+runs. The three failing runs are listed in the known issues:
+`target_random` in both builds, which fails on its target miss, and
+`gear_parity_srx` in the default build, where the DDR4 model rejects the
+gear-down entry that the parity recovery repeats
 (`weakness:gear_recovery_1n`).
 `soak_short` runs two ranks with every feature on through injected faults
 of nine kinds with no mismatch. `make coverage` after that run measured
-95.1 % of the RTL's line points (5,463 of 5,747) and 98.2 % of its branch
-points (1,859 of 1,894), and all 69 cover points of the test plan hit. The
+95.1 % of the RTL's line points (5,474 of 5,756) and 98.2 % of its branch
+points (1,864 of 1,898), and all 69 cover points of the test plan hit. The
 run of `gear_parity_srx` leaves no coverage data, and the `target_random`
-and `alert_accept_2rank` runs count, because a target miss ends with
-`$finish`.
+runs count, because a target miss ends with `$finish`.
 
 `make soak` runs `soak_long` at seeds 1 to 8 (3,000 requests a port, two
 ranks, every fault kind). Its last run passed every seed (133,500 to
@@ -134,21 +132,18 @@ no data mismatch), on the tree before the PROBE clear of a training stop
 and the changes that followed it.
 
 `bash .ci/run` passed on a clean clone of this release (CI=true, empty
-HOME, pinned to two cores of the shared machine with layouts running
-beside it, the first hour of it unpinned from those cores) in 132 min
-27 s, as below. Most of the rise against the last two-core run (74 min)
-is `make test` and the 13 rows of `make mutants` on the bank unit, whose
-testbench now builds in 441 CPU-seconds. The one-hour aim on two cores is
-missed (`check:ci_time` in the known issues).
+HOME, pinned to two cores of the shared machine with layouts and
+synthesis running on the other cores) in 111 min 57 s, as below. The
+one-hour aim on two cores is missed (`check:ci_time` in the known issues).
 
 | Target | Wall | Result |
 |---|---|---|
-| `make lint` | 56 s | pass |
-| `make elab` | 55 s | pass |
-| `make test` | 53 min 27 s | 218 passed, 4 listed runs failing |
-| `make coverage` | 12 s | 95.1 % lines, 98.2 % branches, 69 of 69 cover points |
-| `make mutants` | 67 min 4 s | 95 killed, 10 proved equivalent, none surviving |
-| `make formal` | 9 min 54 s | six tasks pass |
+| `make lint` | 47 s | pass |
+| `make elab` | 39 s | pass |
+| `make test` | 45 min 46 s | 226 passed, 3 listed runs failing |
+| `make coverage` | 7 s | 95.1 % lines, 98.2 % branches, 69 of 69 cover points |
+| `make mutants` | 55 min 28 s | 96 killed, 10 proved equivalent, none surviving |
+| `make formal` | 9 min 8 s | six tasks pass |
 
 ### Proofs
 
@@ -168,10 +163,12 @@ longest timing or age bound it covers.
 | After an alert, every write of the window lands once and in order and no stale read is delivered, against an abstract device with one tracked line | `scd_sched` with `scd_err_alert`, `scd_err_hist`, `scd_err_seq` | 22 clocks, up to three requests | `alert_replay` replay |
 
 `make formal` passed all six tasks on the RTL of this release in the
-two-core CI run (9 min 54 s, `taskset -c 0,1`), with the replay task at 22
+two-core CI run (9 min 8 s, `taskset -c 0,1`), with the replay task at 22
 clocks. The harness of the replay task ties the gear-down enable of the
-error unit low. `make formal-full` and `make formal-bugs` were not run on
-this RTL.
+error unit low. The eleven rows of `make formal-bugs` on the scheduler
+(F20 to F28, F41 and F42) were each caught by their proof on the
+scheduler of this release (`bash dv/formal/bugs.sh` with those ids), and
+the other rows and `make formal-full` were not run on this RTL.
 
 `make formal-full` passed all ten long tasks in 62 min 25 s (JOBS=2, on
 the shared machine beside a synthesis and simulations), on the tree with
@@ -201,11 +198,11 @@ top-level simulations.
 
 ### Mutants
 
-`dv/mutants/mutants.tsv` holds 105 deliberate test bugs, one line each,
+`dv/mutants/mutants.tsv` holds 106 deliberate test bugs, one line each,
 spread over every unit. `make mutants` applies each to a copy of the RTL
 and runs its unit test. Its run on the RTL of this release, in the
-two-core CI run beside a layout (67 min 4 s, 6,812 CPU-seconds of builds),
-killed 95 rows,
+two-core CI run beside a layout (55 min 28 s, 4,822 CPU-seconds of builds),
+killed 96 rows,
 and the Yosys equivalence passes of `dv/mutants/equiv.sh` proved the other
 10 equivalent. None survived and none is waived (`doc/verification.rst`,
 section 7.3, gives each row's result).
