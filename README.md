@@ -98,7 +98,7 @@ scheduler's reset settings, unless the row says otherwise.
 | Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 92.5 % in a steady-state window with 7 REF issued and 6 due, in both builds | `target_stream` |
 | Random lines, 2:1 read to write, data bus use | at least 55 % | about 40 to 44 % per 20,000-clock window and about 41 to 43 % as the mean of two windows, in both builds over seeds 1 to 5 (`target_random +windows=2`), a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
 | Idle page-hit read, first R beat beyond CL | at most 12 clocks | 11.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
-| Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | 594 of 594 delays within 2 taps and 54 of 54 devices within one step, in both builds | `train_accuracy` |
+| Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | measured at the TRN_CFG0 reset settings (SAMPLES 15, RETRY 3, MIN_WIDTH 4, LAST 63, TOGGLE 2), each training run judged on its own: 198 of 198 delays within 2 taps and 18 of 18 devices within one step on two ranks, 99 of 99 and 9 of 9 on one rank, in both builds; 0 of 80 two-rank runs below the target in the long sweep, against 4 of 80 at SAMPLES 7 | `train_accuracy`, `train_accuracy_seeds`; `train_accuracy_sweep` by `run_tests.sh long` |
 | Utilization loss under CA parity and CRC errors at one per 2,000 commands | at most 10 %, zero mismatches | one rank: 6.5 % (46.3 % clean, 43.3 % with 9 faults); two ranks: 8.5 % (63.8 % clean, 58.4 % with 13 faults) at the list seed, and 5.0 to 11.2 % over seeds 1 to 8, three of them above 10 % (see the known issues); no mismatch | `alert_accept_1rank`, `alert_accept_2rank` |
 
 The random-traffic figure is bounded by tFAW: every random line needs its
