@@ -310,7 +310,10 @@ listed in `doc/implementation.rst`, section 8.
 The reset check from X (`syn/pnr_xreset.sh`) passes on the routed netlist
 of every unit in the tables above and on the `make synth` netlist of the
 whole design with the reset gates, where the R and B payload outputs of
-the four ports stay unknown while RVALID and BVALID are low. Before the
+the four ports stay unknown while RVALID and BVALID are low, and on the
+`make synth SYNTH_TOP=<unit>` netlists with the reset gates of the units
+without such a layout (`scd_bank`, `scd_err`, `scd_datapath`,
+`scd_axi_port`, and `scd_train` at full size). Before the
 reset gates, the synthesized and routed netlists of `scd_train` failed it
 (136 output samples unknown after reset).
 
