@@ -1766,7 +1766,7 @@ halt, with the error unit test (``draw.sh 2026122101 1 unit/err
 rtl/err/scd_err_halt.v``), and M88 with seed 88 on ``scd_bank_run.v``, the
 file of the read run limit, with the bank unit test. The table below gives
 the result of one run of ``make mutants`` on the RTL of this release, in
-the two-core CI run beside a layout (67 min 4 s wall, 6,812 CPU-seconds of
+the two-core CI run beside a layout (55 min 28 s wall, 4,822 CPU-seconds of
 builds), in which every row was killed or proved equivalent.
 
 ==========  ====  ======  ==========  =========
@@ -1777,7 +1777,7 @@ arb_map     4     4       0           0
 datapath    16    14      2           0
 dfi         5     4       1           0
 bank        13    10      3           0
-sched       22    21      1           0
+sched       23    22      1           0
 refresh_pm  3     3       0           0
 init        2     2       0           0
 regs        5     5       0           0
@@ -1787,7 +1787,7 @@ drift       3     2       1           0
 wcrc        2     2       0           0
 ecc_log     2     2       0           0
 scrub       2     2       0           0
-Total       105   95      10          0
+Total       106   96      10          0
 ==========  ====  ======  ==========  =========
 
 M73 makes every leaf of the two-or-more sum of ``scd_sched_bank_sum`` one,
