@@ -323,7 +323,13 @@ The whole netlist cannot be simulated under the top-level testbench on
 this machine (Verilator ran out of memory at 6.3 GB reading it, and Icarus
 does not compile the testbench), so `make netlist-test` puts unit netlists
 in place of their RTL, on the default build with the bound checkers left
-out. Every unit has passed these three tests on gates.
+out. Every unit has passed these three tests on gates, on netlists of the
+stock synthesis script of earlier trees. With the reset gates of this
+release, `scd_train` at full size on gates (`make synth SYNTH_TOP=scd_train`,
+then `make netlist-test NETLIST_UNIT=scd_train`, a 24-minute build) passes
+ddr4_1600_interleave seed 1, random_mixed_1rank seed 11 (1,953 lines
+checked) and random_mixed_2rank seed 12 (1,913 lines checked); no other
+unit was put on gates with them.
 
 | Units on gates | ddr4_1600_interleave (1) | random_mixed_1rank (11) | random_mixed_2rank (12) |
 |---|---|---|---|
