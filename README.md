@@ -357,8 +357,9 @@ and weaknesses of this release are:
 |---|---|---|
 | Utilization loss under alerts on two ranks (`alert_accept_2rank`) | target miss at some seeds | 8.5 % at the list seed, 5.0 to 11.2 % over seeds 1 to 8 against at most 10 % |
 | Random 2:1 traffic at 55 % of the data bus (`target_random`) | target miss, failing test | see the targets table; tFAW bounds it at 47.1 %, and the test fails on the miss |
-| Unit synthesis with 30 % port budgets (`scd_bank`) | target miss, earlier tree | the feed-through from `mnt_bg` to `act_accept` missed by 101.5 ps; `make synth` not run on this RTL, whose reduced layout meets it |
-| Layout of `scd_train` and of the units not placed (`scd_datapath`, `scd_axi_port`) | layout miss | see Layout |
+| Unit synthesis with 30 % port budgets (`scd_bank`, `scd_axi_port`) | target miss before placement | the feed-through from `mnt_bg` to `act_accept` misses by 101.5 ps, also on this release's RTL, whose reduced layout meets it; `scd_axi_port` misses by 6.8 ps from `rret_slot` with the reset gates (`target:unit_synth_slack`) |
+| Layout of the units not placed (`scd_datapath`, `scd_axi_port`), and of `scd_bank` and `scd_err` with the reset gates | layout miss | see Layout |
+| Whole-design synthesis margin of 250 ps | target miss | +20.1 ps at the slow corner before placement, see Synthesis |
 | Parity error on the gear-down MR3 after a self-refresh exit (`gear_parity_srx`) | weakness, failing test | the recovery repeats the MR3 and sync pulse to every device of the rank, which JESD79-4 defines only at initialization and self-refresh exit; the DDR4 model rejects it |
 | Two-core CI time | target miss | see `check:ci_time` in the known issues |
 | SCH0.AGE_CAP 64 | weakness | 34.9 % of the bus on random traffic |
