@@ -796,6 +796,15 @@ wait of the restart, ``tb_train`` halts training in the VREF step, in write
 centering and in the VREFDQ sweep, and ``tb_refresh_pm`` drops a waiting
 sequence at a re-initialization. No halt in the DESKEW step is tested.
 
+``train_accuracy_seeds`` was run in the default build with
+``+trn_samples=7``, the SAMPLES reset value before it became 15. Both runs
+miss the target. Seed 7000 on rank 0 ends with DESKEW ISLANDS on lane 2
+(97 of 99 delays within 2 taps), and seed 4009 on two ranks ends with
+DESKEW RAGGED on rank 0 lane 2 (196 of 198 delays, 17 of 18 devices within
+one step). VREF then fails on that lane in both. At the reset value both
+runs meet the target. The seeds were found with ``train_accuracy_sweep``
+at LAST 47 and 7 samples.
+
 4 Targets
 =========
 
@@ -807,6 +816,15 @@ issued per rank as fell due. The test fails when none of four windows
 qualifies. The acceptance runs print ``alert_1rank_util_loss`` and
 ``alert_2rank_util_loss`` (at most 10 percent against the clean phase) and
 ``alert_1rank_data_mismatch`` and ``alert_2rank_data_mismatch`` (zero).
+
+``train_accuracy`` judges each training run against the accuracy target
+on its own, at the reset settings of TRN_CFG0, so that a failing lane of
+one run cannot be hidden by the lanes of another. It prints
+``train_delay_within_2_taps`` and ``train_vrefdq_within_1_step`` for its
+run on two ranks (``_2rank``) and on one (``_1rank``).
+``train_accuracy_sweep`` repeats such runs on two ranks outside CI
+(``run_tests.sh long train_accuracy_sweep``, run k of seed s reseeded with
+1000s + k) and prints the count of runs below the target.
 
 5 Planned Tests
 ===============
