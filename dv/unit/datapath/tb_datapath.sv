@@ -1634,17 +1634,24 @@ module tb_datapath;
         rmw_seen_entry.delete();
         rmw_seen_keep.delete();
       end
-      model_data[rmw_entry] = merge(line, model_data[rmw_entry], model_mask[rmw_entry]);
-      model_mask[rmw_entry] = '1;
-      model_poison[rmw_entry] = 0;
-      @(posedge clk);
-      base = cyc + 2;
-      plan_write(base, rmw_entry, 0);
-      wait_until(base + 4);
-      drain($sformatf("failure race, rmw write, line %0d clocks after the report", offsets[n]));
+      write_merged(rmw_entry, line,
+                   $sformatf("failure race, rmw write, line %0d clocks after the report", offsets[n]));
     end
     if ((ce_count != 0) || (ue_count != 0)) fail("failure race raised an ECC event");
     $display("read fail race: read and rmw with the line around the report checked");
+  endtask
+
+  // Merged line of a finished read-modify-write into the model, then its write
+  task automatic write_merged(input int entry, input line_t line, input string what);
+    int base;
+    model_data[entry] = merge(line, model_data[entry], model_mask[entry]);
+    model_mask[entry] = '1;
+    model_poison[entry] = 0;
+    @(posedge clk);
+    base = cyc + 2;
+    plan_write(base, entry, 0);
+    wait_until(base + 4);
+    drain(what);
   endtask
 
   // ==========================================================================
@@ -1654,9 +1661,19 @@ module tb_datapath;
   // read placed in the clock before is on the slot bus. rd_inflight must be
   // high from that clock until the read's words have arrived, for a read and
   // a merge read in every phase.
+  // rd_inflight low up to the slot clock, then high until the words are in
+  task automatic check_inflight(input int base, input int words_in, input string what);
+    wait_until(base - 1);
+    if (rd_inflight) fail({what, ": rd_inflight high before the slot"});
+    while (cyc < words_in) begin
+      step();
+      if (!rd_inflight)
+        fail($sformatf("%s: rd_inflight low %0d clocks after the slot", what, cyc - base));
+    end
+  endtask
+
   task automatic test_read_inflight();
     int base;
-    int words_in;
     line_t line;
     cfg_feat = '0;
     cfg_feat[`SCD_FEAT_ECC] = 1'b1;
@@ -1677,14 +1694,7 @@ module tb_datapath;
                 {1'b0, entry[5:0]});
       plan_line(first_ck(base, phase, 0), line, '0);
       expect_rret(rret_at(first_ck(base, phase, 0)), 3, entry[5:0], entry, line, 0);
-      words_in = arrival(base, phase, 0);
-      wait_until(base - 1);
-      if (rd_inflight) fail({what, ": rd_inflight high before the slot"});
-      while (cyc < words_in) begin
-        step();
-        if (!rd_inflight)
-          fail($sformatf("%s: rd_inflight low %0d clocks after the slot", what, cyc - base));
-      end
+      check_inflight(base, arrival(base, phase, 0), what);
       drain(what);
       wait_idle(what);
 
@@ -1696,24 +1706,9 @@ module tb_datapath;
       plan_wdb(base - 1, rmw_entry, random_line(), random_mask());
       plan_slot(base, `SCD_CMD_RD, phase, 0, `SCD_SRC_SCHED, {1'b1, rmw_entry[5:0]});
       plan_line(first_ck(base, phase, 0), line, '0);
-      words_in = arrival(base, phase, 0);
-      wait_until(base - 1);
-      if (rd_inflight) fail({what, ", merge: rd_inflight high before the slot"});
-      while (cyc < words_in) begin
-        step();
-        if (!rd_inflight)
-          fail($sformatf("%s, merge: rd_inflight low %0d clocks after the slot", what,
-                         cyc - base));
-      end
+      check_inflight(base, arrival(base, phase, 0), {what, ", merge"});
       wait_rmw(rmw_entry, 1, {what, ", merge"});
-      model_data[rmw_entry] = merge(line, model_data[rmw_entry], model_mask[rmw_entry]);
-      model_mask[rmw_entry] = '1;
-      model_poison[rmw_entry] = 0;
-      @(posedge clk);
-      base = cyc + 2;
-      plan_write(base, rmw_entry, 0);
-      wait_until(base + 4);
-      drain({what, ", merge write"});
+      write_merged(rmw_entry, line, {what, ", merge write"});
       wait_idle(what);
     end
     check_fault("read inflight", 0, RDF_MISSING, 7'd0);
