@@ -50,7 +50,7 @@ module scd_sched_bank_both #(
 
   assign hit_any      = rq_bank_hit | wq_bank_hit;
   assign miss_any     = rq_bank_miss | wq_bank_miss;
-  assign late_hit_any = rq_bank_late_hit | wq_bank_late_hit;
+  assign late_hit_any = (rq_bank_late_hit & {BANKS{~write_mode}}) | wq_bank_late_hit;
 
   // Auto-precharge when the picked hit is the last one and a miss waits.
   assign ap_bank      = ~hit_two & miss_any;
@@ -82,14 +82,18 @@ module scd_sched_bank_both #(
   // not take its last column command. Each queue counts the late misses of
   // the other as older, so without this turn a stream of late reads would
   // reopen its own row after every third read and hold off a late merge
-  // read of another row for as long as the stream lasts.
+  // read of another row for as long as the stream lasts. A bank with late
+  // misses in both queues takes turns the same way, because late reads of
+  // one row each never spend a reservation.
+  wire [BANKS-1:0] both_late = rq_late_miss_reg & wq_late_miss_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rq_yield_reg <= {BANKS{1'b0}};
       wq_yield_reg <= {BANKS{1'b0}};
     end else begin
-      rq_yield_reg <= reserve_spent & last_read & wq_late_miss_reg;
-      wq_yield_reg <= reserve_spent & ~last_read & rq_late_miss_reg;
+      rq_yield_reg <= (reserve_spent | both_late) & last_read & wq_late_miss_reg;
+      wq_yield_reg <= (reserve_spent | both_late) & ~last_read & rq_late_miss_reg;
     end
   end
 
@@ -98,10 +102,10 @@ module scd_sched_bank_both #(
   // cannot hold a bank the bus direction needs. Merge reads are opened
   // past pending reads in a bank that the read queue yields, and a late
   // merge read past the reads of its bank while none of them is late.
-  wire [BANKS-1:0] wq_read_first = wq_late_miss_reg & ~rq_late_miss_reg;
+  wire [BANKS-1:0] merge_first = wq_late_miss_reg & ~rq_late_miss_reg;
 
-  assign rq_act_bank_ok = act_bank_ok & ~(wq_miss_reg &{BANKS{write_mode}}) & ~rq_yield_reg;
+  assign rq_act_bank_ok = act_bank_ok & ~(wq_miss_reg & {BANKS{write_mode}}) & ~rq_yield_reg;
   assign wq_act_bank_ok = act_bank_ok &
-      ~(rq_miss_reg & {BANKS{~write_mode}} & ~rq_yield_reg & ~wq_read_first) & ~wq_yield_reg;
+      ~(rq_miss_reg & {BANKS{~write_mode}} & ~rq_yield_reg & ~merge_first) & ~wq_yield_reg;
 
 endmodule

@@ -2277,6 +2277,76 @@ module sched_env #(
              NAME, what, writes, cyc - start, worst + age_cap + 1, worst);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Late merge read among late read misses of its own bank
+  // ---------------------------------------------------------------------------
+  // Ports 1 to 3 keep reads queued to new rows of bank X, so every read is
+  // a late row miss and the bank never takes three column commands for one
+  // activate. One partial write of another row of bank X follows. Its merge
+  // read must take its turn for an activate of the bank and be placed
+  // within one service time for itself and each older request still
+  // waiting when it turned late, while the reads go on.
+  task automatic own_bank_miss_check(input int age_cap, input int port_reads, input int limit);
+    string what;
+    int base;
+    int start;
+    int merge_id;
+    int late_cyc;
+    int older;
+    int bound;
+    int wait_cyc;
+    int port_ids[4][$];
+    stim_t s;
+
+    what = $sformatf("late merge read among late read misses of its bank, age cap %0d", age_cap);
+    set_cfg(32, 8, age_cap, 64, 8, 4);
+    base = reqs.size();
+    start = cyc;
+    merge_id = -1;
+    @(negedge clk);
+    while (cyc - start < limit && (merge_id < 0 || reqs.size() <= merge_id ||
+                                   reqs[merge_id].first_cas_cyc < 0)) begin
+      // the partial write, once the reads are late
+      if (merge_id < 0 && cyc - start > 4 * age_cap) begin
+        s = make_stim(1, 0, 3, 1, 1000 + $urandom % 100000, $urandom % 128);
+        s.full = 0;
+        s.mask = 8'h0f;
+        merge_id = reqs.size() + s_ins_valid + stim_q.size();
+        stim_q.push_back(s);
+      end
+
+      // reads of each port kept waiting, every one to a new row of bank X
+      for (int p = 1; p < 4; p++) begin
+        int kept[$];
+        foreach (port_ids[p][k]) begin
+          automatic int id = port_ids[p][k];
+          if (id >= reqs.size() || !reqs[id].completed) kept.push_back(id);
+        end
+        port_ids[p] = kept;
+        while (port_ids[p].size() < port_reads) begin
+          s = make_stim(0, 0, 3, 1, 1000 + $urandom % 100000, $urandom % 128);
+          s.port = p;
+          port_ids[p].push_back(reqs.size() + s_ins_valid + stim_q.size());
+          stim_q.push_back(s);
+        end
+      end
+      @(negedge clk);
+    end
+    drain(what, 20000);
+
+    late_cyc = reqs[merge_id].ins_cyc + age_cap + 1;
+    wait_cyc = reqs[merge_id].first_cas_cyc - late_cyc;
+    older = 0;
+    for (int j = base; j < merge_id; j++)
+      if (reqs[j].first_cas_cyc < 0 || reqs[j].first_cas_cyc > late_cyc) older++;
+    bound = (older + 1) * T_SERVICE;
+    $display("[%s] %s: merge read placed %0d clocks after it turned late, bound %0d, %0d requests in %0d clocks",
+             NAME, what, wait_cyc, bound, reqs.size() - base, cyc - start);
+    if (wait_cyc > bound)
+      fail($sformatf("%s: merge read %0d placed %0d clocks after it turned late, bound %0d", what,
+                     merge_id, wait_cyc, bound));
+  endtask
+
   task automatic run_stream_miss();
     reject_pct = 0;
     refresh_on = 0;
@@ -2285,6 +2355,7 @@ module sched_env #(
     stream_miss_check(1, 1, 128, 6, 8);
     stream_miss_check(1, 0, 8, 6, 16);
     stream_miss_check(0, 0, 128, 6, 8);
+    own_bank_miss_check(64, 8, 3000);
     reject_pct = 10;
   endtask
 
