@@ -826,6 +826,14 @@ run on two ranks (``_2rank``) and on one (``_1rank``).
 (``run_tests.sh long train_accuracy_sweep``, run k of seed s reseeded with
 1000s + k) and prints the count of runs below the target.
 
+The decision rule of the interface specification, section 7.4, gives the
+chance of a miss at the reset settings with 10 percent of the samples
+flipped. A tap is decided wrongly with a probability of 3.4e-5 and a sweep
+of 64 taps is rejected with 2.0e-3, so a lane, bit or device fails all four
+sweeps with 1.7e-11. A two-rank run trains 216 of them and misses the
+target with a probability of about 3e-9, against about 9 percent at 7
+samples. These figures are computed, not measured.
+
 5 Planned Tests
 ===============
 
