@@ -189,8 +189,10 @@
                count_cmds(k, DEV_REF, t_halt) + count_cmds(k, DEV_MRS, t_halt);
     if (n_cmd != 0) env.error($sformatf("%0d commands reached the devices while the channel was halted", n_cmd));
     u_apb.read(`SCD_REG_STATUS, v);
-    if (!v[`SCD_STAT_HALTED] || !v[`SCD_STAT_IDLE])
-      env.error($sformatf("STATUS 0x%08h after the halt drained, HALTED and IDLE expected", v));
+    if (!v[`SCD_STAT_HALTED]) env.error($sformatf("STATUS 0x%08h after the halt drained, HALTED expected", v));
+
+    // Merges under way at the flush can end after the last master request
+    dev_poll_status(`SCD_STAT_IDLE, 1'b1, 100, "queues empty in the halt");
   endtask
 
   // CTRL.INIT_START again: the devices are reset and initialized, boot
