@@ -2347,6 +2347,129 @@ module sched_env #(
                      merge_id, wait_cyc, bound));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Late miss against late hits of the other direction
+  // ---------------------------------------------------------------------------
+  // The other direction, partial writes or full writes, goes to row R of
+  // the rank 0 banks and is kept deep enough to be late, so each of its
+  // runs ends after the minimum run with late hits left. One in x_every of
+  // them goes to bank X, whose open row therefore keeps late hits that
+  // cannot be placed while the bus stays. One request of the bus direction
+  // to a new row of X follows, and its late miss must be placed within one
+  // service time for itself and each older request still waiting when it
+  // turned late. Rank 1 keeps the bus direction busy.
+  //
+  // Write run: port 0 writes to new rows of one rank 1 bank group, so a run
+  // lasts as long as the precharge, activate and write of the late miss.
+  // A merged partial write is a late write hit of R, and three of them in
+  // one run would spend the reservation, so one in twelve goes to X.
+  // Read run: ports 1 to 3 read open rows of rank 1, so a read is always
+  // ready, and the watermarks sit above the writes kept queued, so writes
+  // take the bus only once late.
+  task automatic other_hit_miss_check(input bit read_run, input int age_cap, input int limit);
+    string what;
+    int x_every;
+    int bus_depth;
+    int other_depth;
+    int other_count;
+    int bank;
+    int base;
+    int start;
+    int miss_id;
+    int late_cyc;
+    int older;
+    int bound;
+    int wait_cyc;
+    int bus_ids[4][$];
+    int other_ids[$];
+    stim_t s;
+
+    what = read_run ? "late read miss against late write hits of its bank" :
+                      "late write miss against late merge read hits of its bank";
+    what = {what, $sformatf(", age cap %0d", age_cap)};
+    x_every     = read_run ? 4 : 12;
+    bus_depth   = read_run ? 8 : 12;
+    other_depth = read_run ? 32 : 24;
+    if (read_run) set_cfg(44, 34, age_cap, 64, 8, 4);
+    else set_cfg(8, 2, age_cap, 64, 8, 4);
+    bank = bank_of(0, 3, 1);
+    base = reqs.size();
+    start = cyc;
+    miss_id = -1;
+    other_count = 0;
+    @(negedge clk);
+    while (cyc - start < limit && (miss_id < 0 || reqs.size() <= miss_id ||
+                                   reqs[miss_id].first_cas_cyc < 0)) begin
+      // the miss, once the other direction is late
+      if (miss_id < 0 && cyc - start > 8 * age_cap) begin
+        s = make_stim(!read_run, 0, 3, 1, 2000 + $urandom % 1000, $urandom % 128);
+        s.port = read_run ? 1 : 0;
+        miss_id = reqs.size() + s_ins_valid + stim_q.size();
+        stim_q.push_back(s);
+      end
+
+      // other direction to row R, one in x_every to bank X
+      begin
+        int kept[$];
+        foreach (other_ids[k]) begin
+          automatic int id = other_ids[k];
+          if (id >= reqs.size() || (read_run ? reqs[id].n_wr == 0 : reqs[id].n_rmw == 0))
+            kept.push_back(id);
+        end
+        other_ids = kept;
+      end
+      while (other_ids.size() < other_depth) begin
+        automatic int b = $urandom % (4 * BANKS_PER_GROUP - 1);
+        if (b >= bank) b++;
+        if (other_count % x_every == 0) b = bank;
+        s = make_stim(1, 0, b / BANKS_PER_GROUP, b % BANKS_PER_GROUP, 1000, $urandom % 128);
+        if (!read_run) begin
+          s.full = 0;
+          s.mask = 8'h0f;
+        end
+        other_count++;
+        other_ids.push_back(reqs.size() + s_ins_valid + stim_q.size());
+        stim_q.push_back(s);
+      end
+
+      // bus direction to rank 1
+      for (int p = 0; p < 4; p++) begin
+        int kept[$];
+        if (read_run ? p == 0 : p != 0) continue;
+        foreach (bus_ids[p][k]) begin
+          automatic int id = bus_ids[p][k];
+          if (id >= reqs.size() || (read_run ? !reqs[id].completed : reqs[id].n_wr == 0))
+            kept.push_back(id);
+        end
+        bus_ids[p] = kept;
+        while (bus_ids[p].size() < bus_depth) begin
+          if (read_run)
+            s = make_stim(0, 1, $urandom % 4, $urandom % BANKS_PER_GROUP, 1000, $urandom % 128);
+          else
+            s = make_stim(1, 1, 0, $urandom % BANKS_PER_GROUP, 1000 + $urandom % 100000,
+                          $urandom % 128);
+          s.port = p;
+          bus_ids[p].push_back(reqs.size() + s_ins_valid + stim_q.size());
+          stim_q.push_back(s);
+        end
+      end
+      @(negedge clk);
+    end
+    drain(what, 20000);
+
+    late_cyc = reqs[miss_id].ins_cyc + age_cap + 1;
+    wait_cyc = reqs[miss_id].first_cas_cyc - late_cyc;
+    older = 0;
+    for (int j = base; j < miss_id; j++)
+      if (reqs[j].first_cas_cyc < 0 || reqs[j].first_cas_cyc > late_cyc) older++;
+    bound = (older + 1) * T_SERVICE;
+    $display("[%s] %s: miss placed %0d clocks after it turned late, bound %0d, %0d requests in %0d clocks",
+             NAME, what, wait_cyc, bound, reqs.size() - base, cyc - start);
+    if (wait_cyc > bound)
+      fail($sformatf("%s: request %0d placed %0d clocks after it turned late, bound %0d", what,
+                     miss_id, wait_cyc, bound));
+  endtask
+
   task automatic run_stream_miss();
     reject_pct = 0;
     refresh_on = 0;
@@ -2356,6 +2479,8 @@ module sched_env #(
     stream_miss_check(1, 0, 8, 6, 16);
     stream_miss_check(0, 0, 128, 6, 8);
     own_bank_miss_check(64, 8, 3000);
+    other_hit_miss_check(0, 32, 4000);
+    other_hit_miss_check(1, 32, 4000);
     reject_pct = 10;
   endtask
 
