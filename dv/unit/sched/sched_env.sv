@@ -2278,6 +2278,31 @@ module sched_env #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Wait of one late request
+  // ---------------------------------------------------------------------------
+  // The request must be placed within one service time for itself and each
+  // older request still waiting when it turned late.
+  task automatic late_wait_check(input string what, input int id, input int base, input int age_cap,
+                                 input int start);
+    int late_cyc;
+    int wait_cyc;
+    int older;
+    int bound;
+
+    late_cyc = reqs[id].ins_cyc + age_cap + 1;
+    wait_cyc = reqs[id].first_cas_cyc - late_cyc;
+    older = 0;
+    for (int j = base; j < id; j++)
+      if (reqs[j].first_cas_cyc < 0 || reqs[j].first_cas_cyc > late_cyc) older++;
+    bound = (older + 1) * T_SERVICE;
+    $display("[%s] %s: request %0d placed %0d clocks after it turned late, bound %0d, %0d requests in %0d clocks",
+             NAME, what, id, wait_cyc, bound, reqs.size() - base, cyc - start);
+    if (wait_cyc > bound)
+      fail($sformatf("%s: request %0d placed %0d clocks after it turned late, bound %0d", what, id,
+                     wait_cyc, bound));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Late merge read among late read misses of its own bank
   // ---------------------------------------------------------------------------
   // Ports 1 to 3 keep reads queued to new rows of bank X, so every read is
@@ -2291,10 +2316,6 @@ module sched_env #(
     int base;
     int start;
     int merge_id;
-    int late_cyc;
-    int older;
-    int bound;
-    int wait_cyc;
     int port_ids[4][$];
     stim_t s;
 
@@ -2333,18 +2354,7 @@ module sched_env #(
       @(negedge clk);
     end
     drain(what, 20000);
-
-    late_cyc = reqs[merge_id].ins_cyc + age_cap + 1;
-    wait_cyc = reqs[merge_id].first_cas_cyc - late_cyc;
-    older = 0;
-    for (int j = base; j < merge_id; j++)
-      if (reqs[j].first_cas_cyc < 0 || reqs[j].first_cas_cyc > late_cyc) older++;
-    bound = (older + 1) * T_SERVICE;
-    $display("[%s] %s: merge read placed %0d clocks after it turned late, bound %0d, %0d requests in %0d clocks",
-             NAME, what, wait_cyc, bound, reqs.size() - base, cyc - start);
-    if (wait_cyc > bound)
-      fail($sformatf("%s: merge read %0d placed %0d clocks after it turned late, bound %0d", what,
-                     merge_id, wait_cyc, bound));
+    late_wait_check(what, merge_id, base, age_cap, start);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2376,10 +2386,6 @@ module sched_env #(
     int base;
     int start;
     int miss_id;
-    int late_cyc;
-    int older;
-    int bound;
-    int wait_cyc;
     int bus_ids[4][$];
     int other_ids[$];
     stim_t s;
@@ -2456,18 +2462,7 @@ module sched_env #(
       @(negedge clk);
     end
     drain(what, 20000);
-
-    late_cyc = reqs[miss_id].ins_cyc + age_cap + 1;
-    wait_cyc = reqs[miss_id].first_cas_cyc - late_cyc;
-    older = 0;
-    for (int j = base; j < miss_id; j++)
-      if (reqs[j].first_cas_cyc < 0 || reqs[j].first_cas_cyc > late_cyc) older++;
-    bound = (older + 1) * T_SERVICE;
-    $display("[%s] %s: miss placed %0d clocks after it turned late, bound %0d, %0d requests in %0d clocks",
-             NAME, what, wait_cyc, bound, reqs.size() - base, cyc - start);
-    if (wait_cyc > bound)
-      fail($sformatf("%s: request %0d placed %0d clocks after it turned late, bound %0d", what,
-                     miss_id, wait_cyc, bound));
+    late_wait_check(what, miss_id, base, age_cap, start);
   endtask
 
   task automatic run_stream_miss();
