@@ -240,7 +240,8 @@ the maintenance bank group input to `act_accept` missed by 101.5 ps
 `make synth` of the whole design at full size (two ranks, 64 read and 48
 write entries) on this release's flow, with the reset gates of
 `doc/implementation.rst`, section 4, and on the RTL before the data path's
-read count change (NUM_CORES=4, 31 minutes of synthesis at 4.2 GB), gives
+read count change and the scheduler's bank turn for late misses of both
+queues (NUM_CORES=4, 31 minutes of synthesis at 4.2 GB), gives
 926,699 standard cells and 72 RAM macros. Its reset from X passes: every
 control output is known after reset. The timing step ignores the reset
 net, which is buffered at placement, and buffers the other high-fanout
@@ -282,19 +283,20 @@ run each (NUM_CORES=6, on the shared machine).
 | scd_arb_map | 22,015 | 2,295.9 | 24.3 % | +72.9 / +577.9 | +106.3 | +100.8 / +48.6 | 0 | `make pnr PNR_TOP=scd_arb_map` |
 | scd_regs | 18,183 | 2,373.1 | 42.6 % | +441.2 / +818.6 | +441.2 | +42.3 / +35.9 | 0 | `make pnr PNR_TOP=scd_regs` |
 | scd_dfi (15 RAM macros, 1,532.2 um2) | 26,554 | 3,906.0 | 43.2 % | +364.5 / +1,115.3 | +364.5 | +34.2 / +35.9 | 0 | `make pnr PNR_TOP=scd_dfi` |
-| scd_sched, reduced (`RANKS 1 BANKS_PER_GROUP 2 RD_ENTRIES 16 WR_ENTRIES 8`) | 31,538 | 4,084.1 | 40.2 % | +80.6 / +796.9 | +80.6 | +68.1 / +40.9 | 0 | `make pnr PNR_TOP=scd_sched PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2 RD_ENTRIES 16 WR_ENTRIES 8"` |
 | scd_train, reduced (`RANKS 1`) | 45,438 | 5,839.5 | 30.9 % | +100.8 / +548.3 | +531.7 | +85.4 / +45.7 | 0 | `make pnr PNR_TOP=scd_train PNR_PARAMS="RANKS 1"` |
+| scd_err, reduced (`RANKS 1`) | 37,977 | 4,846.1 | 40.2 % | +295.8 / +716.6 | +295.8 | +64.6 / +43.1 | 0 | `make pnr PNR_TOP=scd_err PNR_PARAMS="RANKS 1"` |
 
-The two units below passed on this release's RTL with the stock
-synthesis script, before the reset gates, and have not been laid out
-again with them. They are part of the whole-design netlist with the reset
-gates, which passes the reset check from X at its own ports (see
-Synthesis).
+The two units below have no layout on this release's RTL and flow.
+`scd_sched` passed with the reset gates on the RTL before the activate turn
+of a bank with late misses in both queues, and `scd_bank` passed on this
+release's RTL with the stock synthesis script, before the reset gates. Both
+are part of the whole-design netlist with the reset gates, which passes the
+reset check from X at its own ports (see Synthesis).
 
 | Unit | Cells | Area (um2) | Utilization | Setup WC / BC (ps) | Input to register WC (ps) | Hold WC / BC (ps) | DRC | Target |
 |---|---|---|---|---|---|---|---|---|
 | scd_bank, reduced (`RANKS 1 BANKS_PER_GROUP 2`) | 37,742 | 4,438.3 | 39.4 % | +17.7 / +536.5 | +60.4 | +74.0 / +41.9 | 0 | `make pnr PNR_TOP=scd_bank PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2"` |
-| scd_err, reduced (`RANKS 1`) | 36,778 | 4,823.3 | 38.7 % | +307.9 / +690.9 | +439.6 | +70.7 / +41.4 | 0 | `make pnr PNR_TOP=scd_err PNR_PARAMS="RANKS 1"` |
+| scd_sched, reduced (`RANKS 1 BANKS_PER_GROUP 2 RD_ENTRIES 16 WR_ENTRIES 8`) | 31,538 | 4,084.1 | 40.2 % | +80.6 / +796.9 | +80.6 | +68.1 / +40.9 | 0 | `make pnr PNR_TOP=scd_sched PNR_PARAMS="RANKS 1 BANKS_PER_GROUP 2 RD_ENTRIES 16 WR_ENTRIES 8"` |
 
 The first run of `scd_bank` on this port model failed setup at the slow
 corner by 105.1 ps, on the path from the read record input `rd_tag_one`
@@ -312,7 +314,7 @@ of every unit in the tables above and on the `make synth` netlist of the
 whole design with the reset gates, where the R and B payload outputs of
 the four ports stay unknown while RVALID and BVALID are low, and on the
 `make synth SYNTH_TOP=<unit>` netlists with the reset gates of the units
-without such a layout (`scd_bank`, `scd_err`, `scd_datapath`,
+without such a layout (`scd_bank`, `scd_err` at full size, `scd_datapath`,
 `scd_axi_port`, and `scd_train` at full size). Before the
 reset gates, the synthesized and routed netlists of `scd_train` failed it
 (136 output samples unknown after reset).
@@ -358,7 +360,7 @@ and weaknesses of this release are:
 | Utilization loss under alerts on two ranks (`alert_accept_2rank`) | target miss at some seeds | 8.5 % at the list seed, 5.0 to 11.2 % over seeds 1 to 8 against at most 10 % |
 | Random 2:1 traffic at 55 % of the data bus (`target_random`) | target miss, failing test | see the targets table; tFAW bounds it at 47.1 %, and the test fails on the miss |
 | Unit synthesis with 30 % port budgets (`scd_bank`, `scd_axi_port`) | target miss before placement | the feed-through from `mnt_bg` to `act_accept` misses by 101.5 ps, also on this release's RTL, whose reduced layout meets it; `scd_axi_port` misses by 6.8 ps from `rret_slot` with the reset gates (`target:unit_synth_slack`) |
-| Layout of the units not placed (`scd_datapath`, `scd_axi_port`), and of `scd_bank` and `scd_err` with the reset gates | layout miss | see Layout |
+| Layout of the units not placed (`scd_datapath`, `scd_axi_port`), of `scd_bank` with the reset gates and of `scd_sched` on this release's RTL | layout miss | see Layout |
 | Whole-design synthesis margin of 250 ps | target miss | +20.1 ps at the slow corner before placement, see Synthesis |
 | Parity error on the gear-down MR3 after a self-refresh exit (`gear_parity_srx`) | weakness, failing test | the recovery repeats the MR3 and sync pulse to every device of the rank, which JESD79-4 defines only at initialization and self-refresh exit; the DDR4 model rejects it |
 | Two-core CI time | target miss | see `check:ci_time` in the known issues |
