@@ -1325,8 +1325,10 @@ sweep, so a halt after that point writes those results back. The ended step rais
 INT_STATUS.TRAIN_FAIL and changes no TRN_FAIL code, and the ended
 measurement moves no RDOFS tap. An ended training run clears
 STATUS.TRAIN_BUSY and leaves STATUS.TRAIN_DONE clear, and both units stay
-idle until the restart. Lines that the run held at the grant are granted
-while the channel is halted and end as the table above gives.
+idle until the restart. After CTRL.ABANDON, lines that the run held at the
+grant are granted while the channel is halted and end as the table below
+gives. INIT_START closes the grants first, so such a line waits at the
+arbiter and is served after the restart, as stated below the table.
 CTRL.TRAIN_START is ignored while the channel is halted. After the restart
 boot training runs from its first step, and drift starts once training has
 finished.

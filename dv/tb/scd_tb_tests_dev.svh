@@ -110,8 +110,11 @@
   endtask
 
   // Each request of the list ended. A read ends either with SLVERR on every
-  // beat or OKAY with data that the reference memory allows.
-  task automatic dev_check_ended(ref scd_tb_txn list[$], output int lost, output int good);
+  // beat or OKAY with data that the reference memory allows. A read that
+  // ends after the DRAM reset of a restart was served after it, so its data
+  // is undefined and only its response is checked.
+  task automatic dev_check_ended(ref scd_tb_txn list[$], output int lost, output int good,
+                                 input longint undefined_after = NEVER);
     lost = 0;
     good = 0;
     foreach (list[i]) begin
@@ -138,6 +141,8 @@
       if (slv && okv) env.error($sformatf("read ended with mixed RRESP: %s", t.describe()));
       if (slv) begin
         lost++;
+      end else if (undefined_after != NEVER && t.t_done > undefined_after) begin
+        good++;
       end else begin
         if (!env.mem.check(t.beat_line(0), data, seen, 0, t.t_issue, t.t_done, why))
           env.error($sformatf("read ended OKAY with stale data, %s, %s", t.describe(), why));

@@ -470,7 +470,10 @@
     drain();
     // The read above and the polls below share the APB master.
     while (!init_read) @(posedge clk);
-    dev_check_ended(dev_list, lost, good);
+
+    // INIT_START closes the grants, so a line that training held there is
+    // granted after the restart and reads undefined data
+    dev_check_ended(dev_list, lost, good, (dram.reset_fall_t > 4 * t_write) ? ck_clock(dram.reset_fall_t) : NEVER);
     env.note($sformatf("INIT_START in the VREF step: %0d requests ended, %0d reads SLVERR, %0d reads OKAY",
                        dev_list.size(), lost, good));
     halt_poll(`SCD_STAT_HALTED, 1'b0, 400, seen);
