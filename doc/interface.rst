@@ -561,10 +561,10 @@ when no column command has been placed for 16 clocks and the other
 direction has a request waiting.
 
 A late row miss reserves its bank while its direction has the bus. The
-late row hits of that direction that are older than every late miss of the
-bank are then served from the open row, and the bank is precharged for the
+late row hits of the bank that are older than every late miss of the bank
+are then served from the open row, and the bank is precharged for the
 oldest miss once none of them is left, so those hits never cause the row
-to be opened again. Hits of the other direction do not hold the bank. Younger late hits of the open row can take at most
+to be opened again. Younger late hits of the open row can take at most
 three column commands ahead of the miss for each activate of the bank,
 and requests that are not late take none. The read and write queues keep
 separate age orders, so a late miss of a merge read counts as older than

@@ -50,7 +50,7 @@ module scd_sched_bank_both #(
 
   assign hit_any      = rq_bank_hit | wq_bank_hit;
   assign miss_any     = rq_bank_miss | wq_bank_miss;
-  assign late_hit_any = (rq_bank_late_hit & {BANKS{~write_mode}}) | wq_bank_late_hit;
+  assign late_hit_any = rq_bank_late_hit | wq_bank_late_hit;
 
   // Auto-precharge when the picked hit is the last one and a miss waits.
   assign ap_bank      = ~hit_two & miss_any;

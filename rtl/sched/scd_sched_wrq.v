@@ -205,7 +205,6 @@ module scd_sched_wrq #(
   wire [           ENTRIES-1:0] urgent;
   wire [           ENTRIES-1:0] in_direction;
   wire [           ENTRIES-1:0] reserving;
-  wire [           ENTRIES-1:0] late_hit;
   wire [           ENTRIES-1:0] hit_now;
   wire [           ENTRIES-1:0] cas_req;
   wire [           ENTRIES-1:0] act_req;
@@ -319,8 +318,8 @@ module scd_sched_wrq #(
       assign urgent[gi] = urgent_reg;
       assign in_direction[gi] = write_ok[gi] | ~write_mode;
       assign reserving[gi] = late[gi] & ~hit_now[gi] & (write_mode ? write_ok[gi] : rmw_ok[gi]);
-      assign late_hit[gi] = late[gi] & hit_now[gi] & (write_mode ? write_ok[gi] : rmw_ok[gi]);
-      assign early_hit[gi] = ~behind_reg & late_hit[gi];
+      assign early_hit[gi] = ~behind_reg & late[gi] & hit_now[gi] &
+          (write_mode ? write_ok[gi] : rmw_ok[gi]);
       assign hit_now[gi] = hit_reg & open;
       assign allocating[gi] = alloc;
       assign ins_same[gi] = (bank == ins_bank);
@@ -617,7 +616,6 @@ module scd_sched_wrq #(
       .hit_pending    (hit_pending),
       .miss_pending   (miss_pending),
       .reserving      (reserving),
-      .late_hit       (late_hit),
       .early_hit      (early_hit),
       .free_next      (free_next),
       .read_back      (read_back),

@@ -58,8 +58,7 @@ First release of Scolecite-DMC, a DDR4-3200 memory controller for one
 - A late miss of the bus direction takes the next activate ahead of every
   request that is not late, so a late merge read no longer waits behind
   activates of younger reads to other banks; a bank with late misses in
-  both queues gives its activates in turn, and only late hits of the bus
-  direction hold a reserved bank.
+  both queues gives its activates in turn.
 - The halt waits for a read placed in the last clock before the freeze, so
   no entry ends twice.
 - TRN_CFG0.SAMPLES resets to 15.

@@ -364,7 +364,7 @@ and weaknesses of this release are:
 | Whole-design synthesis margin of 250 ps | target miss | +20.1 ps at the slow corner before placement, see Synthesis |
 | Parity error on the gear-down MR3 after a self-refresh exit (`gear_parity_srx`) | weakness, failing test | the recovery repeats the MR3 and sync pulse to every device of the rank, which JESD79-4 defines only at initialization and self-refresh exit; the DDR4 model rejects it |
 | Two-core CI time | target miss | see `check:ci_time` in the known issues |
-| Late miss against late requests of the other direction in its bank | weakness | a late write waited 2,723 and 3,831 clocks past turning late at two of five unit test seeds, against bounds near 1,000 clocks (`weakness:late_miss_other_direction`) |
+| Late miss against late hits of the other direction in its bank | weakness, failing cases outside `make test` | a late write or read waits about 3,800 clocks past turning late in `tb_sched +late_other_direction`, against bounds near 1,000 clocks, and `late_read_merges` misses its age bound at six of ten further seeds (`weakness:late_miss_other_direction`) |
 | SCH0.AGE_CAP 64 | weakness | 34.9 % of the bus on random traffic |
 | Halt of the whole channel for one failing rank | weakness | the memory content of both ranks is lost |
 
