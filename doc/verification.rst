@@ -1785,7 +1785,7 @@ the new line number and text. ``run.sh ID...`` runs only the named rows.
 7.3 Results
 -----------
 
-The table holds 106 rows, M01 to M112 without M02, M17, M56, M69, M97 and
+The table holds 107 rows, M01 to M113 without M02, M17, M56, M69, M97 and
 M101. M56 left it because it does not build (a zero-width timer in the extra
 generate pass), and M69 and M02 because their lines are gone (M02 mutated
 the completed-burst counter of ``scd_axi_port_wr``, which a queue of
@@ -1796,8 +1796,8 @@ halt, with the error unit test (``draw.sh 2026122101 1 unit/err
 rtl/err/scd_err_halt.v``), and M88 with seed 88 on ``scd_bank_run.v``, the
 file of the read run limit, with the bank unit test. The table below gives
 the result of one run of ``make mutants`` on the RTL of this release, in
-the two-core CI run beside a layout (55 min 28 s wall, 4,822 CPU-seconds of
-builds), in which every row was killed or proved equivalent.
+the CI run on eight cores (17 min 29 s wall), in which every row was killed
+or proved equivalent.
 
 ==========  ====  ======  ==========  =========
 Test        Rows  Killed  Equivalent  Surviving
@@ -1807,7 +1807,7 @@ arb_map     4     4       0           0
 datapath    16    14      2           0
 dfi         5     4       1           0
 bank        13    10      3           0
-sched       23    22      1           0
+sched       24    23      1           0
 refresh_pm  3     3       0           0
 init        2     2       0           0
 regs        5     5       0           0
@@ -1817,7 +1817,7 @@ drift       3     2       1           0
 wcrc        2     2       0           0
 ecc_log     2     2       0           0
 scrub       2     2       0           0
-Total       106   96      10          0
+Total       107   97      10          0
 ==========  ====  ======  ==========  =========
 
 M73 makes every leaf of the two-or-more sum of ``scd_sched_bank_sum`` one,

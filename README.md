@@ -89,13 +89,13 @@ them.
 
 ### Targets
 
-The targets were measured by `make test` in the two-core CI run below, in
+The targets were measured by `make test` in the CI run below, in
 the default build with 8 Gb x8 DDR4-3200 timings on one rank and the
 scheduler's reset settings, unless the row says otherwise.
 
 | Target | Required | Measured | Test |
 |---|---|---|---|
-| Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 92.5 % in a steady-state window with 7 REF issued and 6 due, in both builds | `target_stream` |
+| Four ports streaming sequential reads, data bus busy | at least 90 % over 20,000 clocks with refresh running | 92.6 % (default) and 92.4 % (minimal) in a steady-state window with 7 REF issued and 6 due | `target_stream` |
 | Random lines, 2:1 read to write, data bus use | at least 55 % | about 40 to 44 % per 20,000-clock window and about 41 to 43 % as the mean of two windows, in both builds over seeds 1 to 5 (`target_random +windows=2`), a miss; the firmware sweep gave 45.6 % with its best settings on an earlier tree | `target_random`; `target_random_sweep` by `make sweep` |
 | Idle page-hit read, first R beat beyond CL | at most 12 clocks | 11.5 clocks, of which the PHY model takes 1.75 | `target_latency` |
 | Training accuracy with eye centres planted at random and 10 % of samples flipped | 98 % of bit lanes within 2 taps, VREFDQ within one step | measured at the TRN_CFG0 reset settings (SAMPLES 15, RETRY 3, MIN_WIDTH 4, LAST 63, TOGGLE 2), each training run judged on its own: 198 of 198 delays within 2 taps and 18 of 18 devices within one step on two ranks, 99 of 99 and 9 of 9 on one rank, in both builds; 0 of 80 two-rank runs below the target in the long sweep, against 4 of 80 at SAMPLES 7 | `train_accuracy`, `train_accuracy_seeds`; `train_accuracy_sweep` by `run_tests.sh long` |
@@ -110,9 +110,9 @@ cause.
 
 `make test` builds 15 unit testbenches and makes 214 runs of 137 top-level
 tests over both builds. On the tree of this release (`bash .ci/run`,
-CI=true, empty HOME, clean clone, pinned to two cores of the shared
-machine beside a layout, 45 min 46 s for `make test`, 2,547 CPU-seconds of
-builds and 2,845 of runs) it passed every unit test and 211 top-level
+CI=true, empty HOME, clean clone, on the eight cores of the machine with
+nothing else running, 19 min 47 s for `make test`, 3,488 CPU-seconds of
+builds and 3,327 of runs) it passed every unit test and 211 top-level
 runs. The three failing runs are listed in the known issues:
 `target_random` in both builds, which fails on its target miss, and
 `gear_parity_srx` in the default build, where the DDR4 model rejects the
@@ -120,7 +120,7 @@ gear-down entry that the parity recovery repeats
 (`weakness:gear_recovery_1n`).
 `soak_short` runs two ranks with every feature on through injected faults
 of nine kinds with no mismatch. `make coverage` after that run measured
-95.1 % of the RTL's line points (5,474 of 5,756) and 98.2 % of its branch
+95.1 % of the RTL's line points (5,472 of 5,756) and 98.2 % of its branch
 points (1,864 of 1,898), and all 69 cover points of the test plan hit. The
 run of `gear_parity_srx` leaves no coverage data, and the `target_random`
 runs count, because a target miss ends with `$finish`.
@@ -132,18 +132,19 @@ no data mismatch), on the tree before the PROBE clear of a training stop
 and the changes that followed it.
 
 `bash .ci/run` passed on a clean clone of this release (CI=true, empty
-HOME, pinned to two cores of the shared machine with layouts and
-synthesis running on the other cores) in 111 min 57 s, as below. The
-one-hour aim on two cores is missed (`check:ci_time` in the known issues).
+HOME, on the eight cores of the machine with nothing else running) in
+44 min 42 s, as below. On two cores it took 111 min 57 s on the tree
+before this release's last scheduler change, so the one-hour aim on two
+cores is missed (`check:ci_time` in the known issues).
 
 | Target | Wall | Result |
 |---|---|---|
-| `make lint` | 47 s | pass |
-| `make elab` | 39 s | pass |
-| `make test` | 45 min 46 s | 226 passed, 3 listed runs failing |
-| `make coverage` | 7 s | 95.1 % lines, 98.2 % branches, 69 of 69 cover points |
-| `make mutants` | 55 min 28 s | 96 killed, 10 proved equivalent, none surviving |
-| `make formal` | 9 min 8 s | six tasks pass |
+| `make lint` | 48 s | pass |
+| `make elab` | 34 s | pass |
+| `make test` | 19 min 47 s | 226 passed, 3 listed runs failing |
+| `make coverage` | 6 s | 95.1 % lines, 98.2 % branches, 69 of 69 cover points |
+| `make mutants` | 17 min 29 s | 97 killed, 10 proved equivalent, none surviving |
+| `make formal` | 5 min 57 s | six tasks pass |
 
 ### Proofs
 
@@ -163,7 +164,7 @@ longest timing or age bound it covers.
 | After an alert, every write of the window lands once and in order and no stale read is delivered, against an abstract device with one tracked line | `scd_sched` with `scd_err_alert`, `scd_err_hist`, `scd_err_seq` | 22 clocks, up to three requests | `alert_replay` replay |
 
 `make formal` passed all six tasks on the RTL of this release in the
-two-core CI run (9 min 8 s, `taskset -c 0,1`), with the replay task at 22
+CI run above (5 min 57 s on eight cores), with the replay task at 22
 clocks. The harness of the replay task ties the gear-down enable of the
 error unit low. The eleven rows of `make formal-bugs` on the scheduler
 (F20 to F28, F41 and F42) were each caught by their proof on the
@@ -198,11 +199,10 @@ top-level simulations.
 
 ### Mutants
 
-`dv/mutants/mutants.tsv` holds 106 deliberate test bugs, one line each,
+`dv/mutants/mutants.tsv` holds 107 deliberate test bugs, one line each,
 spread over every unit. `make mutants` applies each to a copy of the RTL
-and runs its unit test. Its run on the RTL of this release, in the
-two-core CI run beside a layout (55 min 28 s, 4,822 CPU-seconds of builds),
-killed 96 rows,
+and runs its unit test. Its run on the RTL of this release, in the CI run
+on eight cores (17 min 29 s), killed 97 rows,
 and the Yosys equivalence passes of `dv/mutants/equiv.sh` proved the other
 10 equivalent. None survived and none is waived (`doc/verification.rst`,
 section 7.3, gives each row's result).
