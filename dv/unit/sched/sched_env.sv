@@ -2183,6 +2183,17 @@ module sched_env #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Requests of a list not yet completed
+  // ---------------------------------------------------------------------------
+  typedef int id_list_t[$];
+
+  function automatic id_list_t open_ids(input int ids[$]);
+    id_list_t kept;
+    foreach (ids[k]) if (ids[k] >= reqs.size() || !reqs[ids[k]].completed) kept.push_back(ids[k]);
+    return kept;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Late write queue entry against read misses of other banks
   // ---------------------------------------------------------------------------
   // Ports 1 to 3 keep a number of reads each queued, every one to a random
@@ -2238,12 +2249,7 @@ module sched_env #(
 
       // reads of each port kept waiting
       for (int p = 1; p < 4; p++) begin
-        int kept[$];
-        foreach (port_ids[p][k]) begin
-          automatic int id = port_ids[p][k];
-          if (id >= reqs.size() || !reqs[id].completed) kept.push_back(id);
-        end
-        port_ids[p] = kept;
+        port_ids[p] = open_ids(port_ids[p]);
         while (port_ids[p].size() < port_reads) begin
           automatic int b = $urandom % (4 * BANKS_PER_GROUP - (own_bank ? 0 : 1));
           if (!own_bank && b >= bank) b++;
@@ -2338,12 +2344,7 @@ module sched_env #(
 
       // reads of each port kept waiting, every one to a new row of bank X
       for (int p = 1; p < 4; p++) begin
-        int kept[$];
-        foreach (port_ids[p][k]) begin
-          automatic int id = port_ids[p][k];
-          if (id >= reqs.size() || !reqs[id].completed) kept.push_back(id);
-        end
-        port_ids[p] = kept;
+        port_ids[p] = open_ids(port_ids[p]);
         while (port_ids[p].size() < port_reads) begin
           s = make_stim(0, 0, 3, 1, 1000 + $urandom % 100000, $urandom % 128);
           s.port = p;
